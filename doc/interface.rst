@@ -1,0 +1,828 @@
+Lestes-TF interface specification
+=================================
+
+Lestes-TF finds and fits tracks in one phi sector of a six-layer barrel
+tracker. Hits arrive on six AXI4-Stream links, one per layer, framed into
+events by header and trailer words. Two seeding engines work on each event.
+Engine A seeds on layer 3 with layers 1 and 2 as bitmap layers and projects
+into layers 4, 5 and 6. Engine B seeds on layer 6 with layers 4 and 5 and
+projects into layers 1, 2 and 3. Their candidates are fitted, duplicates are
+removed, and the tracks of each event leave on one AXI4-Stream output framed
+by an event header and trailer.
+
+This document gives everything that can be seen at the ports and registers.
+A test or a reference model is written from it alone. Sizes are those of the
+default build (512 bins, 128 roads per engine, 128 hits per layer, 128
+candidates per event). All arithmetic is two's complement on integers.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, at 360 MHz, and one active-low asynchronous
+reset, ``rst_n``. The reset is released inside the block through a
+two-flop synchronizer, so the block leaves reset on the second rising edge
+of ``clk`` after ``rst_n`` rises.
+
+While the block is in reset, ``s_hit_tready`` and ``pready`` are low and no
+transfer is accepted, ``m_trk_tvalid`` is low, and every register, counter,
+table and buffer returns to its reset value. In the first cycle after the
+reset ends every port accepts transfers. An event in flight when reset is
+asserted is lost without output. There is no other clock domain and no
+partial reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_hit_tvalid``
+     - in
+     - 6
+     - hit links, bit j for layer j+1
+   * - ``s_hit_tready``
+     - out
+     - 6
+     - high whenever the block is out of reset
+   * - ``s_hit_tdata``
+     - in
+     - 6 x 64
+     - hit words, element j for layer j+1
+   * - ``m_trk_tvalid``
+     - out
+     - 1
+     - track output
+   * - ``m_trk_tready``
+     - in
+     - 1
+     - may be held low for any time
+   * - ``m_trk_tdata``
+     - out
+     - 64
+     - output words
+   * - ``m_trk_tlast``
+     - out
+     - 1
+     - high on each event trailer
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - write strobes; a write needs all four
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``
+     - out
+     - 1
+     - high in every access phase out of reset (no wait states)
+   * - ``prdata``
+     - out
+     - 32
+     - read data
+   * - ``pslverr``
+     - out
+     - 1
+     - refused access, see Registers
+
+The hit inputs never stall. A word is taken in every cycle in which
+``s_hit_tvalid`` is high and the block is out of reset. The track output
+follows the AXI4-Stream rules. ``m_trk_tdata`` and ``m_trk_tlast`` are held
+while ``m_trk_tvalid`` is high and ``m_trk_tready`` is low.
+
+Input words
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 63:62
+     - type
+     - 0 hit, 1 header, 2 trailer, 3 invalid
+   * - 61:36
+     - reserved
+     - ignored
+   * - 35:28
+     - tag
+     - event tag, every word of an event carries its header's tag
+   * - 27:16
+     - z
+     - signed z coordinate, hit words only
+   * - 15:0
+     - phi
+     - unsigned phi strip, hit words only
+
+Header and trailer words use only the type and tag fields.
+
+Reference geometry
+------------------
+
+The sample configuration and its tests use six barrel layers in a 1 T
+field. Layers 1 to 3 lie at radii of 40, 60 and 100 cm with 2 mm bins, as in
+the curved-track paper ("Curved Track Segment Finding Using Tiny Triplet
+Finder", section II). Layers 4 to 6 lie at 110, 125 and 140 cm with 4 mm bins,
+so that layer 3 sets the sector width of about 1 rad. A phi strip is a
+quarter (layers 1 to 3) or an eighth (layers 4 to 6) of a bin, so ``shift`` is
+3 on every layer when the window starts at the sector edge. The z LSB is 1 mm.
+
+Hit acceptance and binning
+--------------------------
+
+Each layer has a binning table: ``phi_low``, ``phi_high`` and ``shift``. A hit
+inside an open event is in the layer's window when
+
+* ``phi_low <= phi <= phi_high``, and
+* ``(phi - phi_low) >> shift`` is below 512.
+
+Its bin is ``(phi - phi_low) >> shift``. Hits outside the window are dropped
+and counted. The first 128 hits in the window get the ids 0 to 127 in
+arrival order. A further hit is dropped and flags the layer as truncated for
+this event. The id of a hit names it in the track words and in duplicate
+removal.
+
+Framing and tags
+----------------
+
+Each layer accepts or rejects each header it receives.
+
+* The first header after reset passes the tag check.
+* Otherwise, with ``d = (tag - last) mod 256`` where ``last`` is the tag of
+  the layer's last accepted header, the header passes when ``1 <= d <= 4``.
+* A header also passes when its tag is exactly one more (mod 256) than the tag
+  of the header that the layer rejected just before it. Two consecutive tags
+  resynchronize a link after a corrupted tag or a long outage.
+* A header that passes the tag check is accepted only if its buffer
+  (``tag mod 2``) is free, owned by the same tag, or owned by an older tag,
+  that is one that the new tag is ahead of by 1 to 127. Headers of one cycle
+  on several layers are taken in layer order 1 to 6.
+
+A rejected header and every word after it, up to the next accepted header,
+are discarded and counted as framing drops. A rejected header does not
+change ``last``.
+
+Inside an open event, a hit or trailer whose tag differs from the header's
+closes the event on that layer as malformed, and the words after it up to the
+next accepted header are dropped and counted. An invalid word inside an open
+event does the same. A header that arrives inside an open event first closes
+that event as malformed and is then judged as above. A trailer with the
+right tag closes the event on its layer. Hits, trailers and invalid words
+outside an open event are dropped and counted.
+
+Event sequencing
+----------------
+
+Each buffer is free or owned by one tag. The first accepted header of a tag
+takes its buffer. If an older tag owned it, that event is cut. An event is
+filled when all six layers have closed it, each with a trailer or as
+malformed. A layer whose trailer or malformed close belongs to a tag that no
+longer owns the buffer does not count.
+
+Events are processed and output in the order in which their first headers
+were accepted. Event k starts when all of these hold:
+
+* it is the oldest event not yet started,
+* it is filled,
+* both engines have finished event k-1,
+* the output stage has finished emitting event k-2.
+
+An event that any layer closed as malformed is not processed. It starts in
+its turn, produces no tracks, and goes out as a header and a trailer with the
+malformed flag.
+
+An event is cut when a header of a newer tag takes its buffer:
+
+* If the event had not started, it keeps its place in the order and goes out
+  in its turn as a header and a trailer with the cut flag and prefixes of 0.
+* If it was being processed, processing stops in the cycle of the header.
+  Both engines report their prefixes (see below), the work in flight is
+  discarded, and the event goes out with the cut flag and the tracks of its
+  prefixes.
+
+The buffer of an event is never filled and read at the same time.
+
+Seeding
+-------
+
+Each engine loops over the hits of its seed layer in id order, one seed hit
+per cycle. The index of a seed hit in this loop (its id) is its seed index.
+
+Alignment
+~~~~~~~~~
+
+For the seed hit in bin ``bs`` and each bitmap layer L (X is the lower layer
+of the engine, Y the higher), with the engine's ``ratio_L`` (unsigned, 14
+fractional bits), ``offset_L`` (signed) and ``reverse_L``:
+
+``base_L = ((bs * ratio_L + 8192) >> 14) + offset_L``
+
+Window position ``p`` (0 to 127) of layer L holds the bitmap bit of bin
+``base_L + p``, or of bin ``base_L - p`` when ``reverse_L`` is set. A bin
+outside 0 to 511 reads as empty.
+
+Coincidence map
+~~~~~~~~~~~~~~~
+
+Each engine has 64 map entries. Entry e has ``pos_en``, ``neg_en``, and per
+bitmap layer a first position ``first`` (0 to 127) and a 4-bit ``mask``.
+
+* Road e (0 to 63) uses, for each layer, the positions ``first + i`` for the
+  set bits i of ``mask``. It fires when ``pos_en`` is set and at least one
+  used position is set in each layer's window.
+* Road 64+e uses the positions ``127 - (first + i)`` instead. It fires when
+  ``neg_en`` is set and the same condition holds. This is the other charge.
+* A position past 127 reads as empty.
+
+A seed hit with no road fired is counted and produces nothing.
+
+Triplets
+~~~~~~~~
+
+For each fired road, in ascending road order, the engine reads the hits of
+the road's bins. The X bins are the bins of the road's used X positions that
+lie inside 0 to 511 and are occupied, in ascending bin order. The Y bins are
+found in the same way. Every X hit (by ascending bin, newest first within a
+bin) is combined with every Y hit (in the same order) and the seed hit to
+form a triplet. The X loop is the outer loop. Nothing is capped.
+
+Each triplet carries
+
+* ``KA``, the bin of the road's first used X position, that is the one with
+  the lowest set mask bit, as a 9-bit value (bins outside 0 to 511 are
+  truncated to 9 bits),
+* ``KB``, the bin of the seed hit,
+* ``KC``, the bin of the road's first used Y position, in the same way.
+
+R-z filter
+~~~~~~~~~~
+
+With seed, X and Y hit z values ``zs``, ``zx`` and ``zy`` and the engine's
+``drx``, ``dry`` (signed) and ``tol`` (unsigned), a triplet passes when
+
+``|(zy - zs) * drx - (zx - zs) * dry| <= tol``
+
+computed without overflow. In a build without the R-z filter every triplet
+passes.
+
+Seed parameters
+~~~~~~~~~~~~~~~
+
+Every coefficient is a signed 18-bit value with 12 fractional bits. The four
+seed parameters j (0 curvature, 1 phi0, 2 z0, 3 tan-lambda) are
+
+``par_j = sat18((c_j0 * v_s + c_j1 * v_x + c_j2 * v_y + 2048) >>> 12)``
+
+where ``v`` is the hit's phi (as a non-negative value) for j = 0 and 1 and
+its z for j = 2 and 3. ``>>>`` is an arithmetic shift (floor) and ``sat18``
+clamps to -131072 to 131071. The sum is exact.
+
+Projection
+~~~~~~~~~~
+
+For each projection layer L (in ascending layer order, projection table 0 to
+2), the predicted phi and z are
+
+``phi_pred = ((c_curv * curv + c_phi0 * phi0 + 2048) >>> 12) + off_phi``
+
+``z_pred = ((c_z0 * z0 + c_tanl * tanl + 2048) >>> 12) + off_z``
+
+with the engine's projection coefficients of layer L. The predicted bin is
+``pb = (phi_pred - phi_low_L) >>> shift_L`` with layer L's binning table. The
+engine reads the hits of the occupied bins from ``pb - range`` to
+``pb + range`` that lie inside 0 to 511. A hit is inside the windows when
+``|phi - phi_pred| <= win_phi`` and ``|z - z_pred| <= win_z``. Of the hits
+inside, the one with the smallest ``|phi - phi_pred|`` is kept, the lower id
+on a tie. A layer with no hit inside has no hit.
+
+The candidate has 3 hits plus one per projection layer with a hit. A
+candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
+dropped and counted. Its mask has a bit per layer with a hit.
+
+Candidates leave each engine in seed order, then road order, then triplet
+order.
+
+Fit
+---
+
+Every candidate is fitted unless the build has no fitter. Each layer L has
+fit prediction coefficients of the same form as the projection, giving
+``phi_pred_L(p)`` and ``z_pred_L(p)`` for a parameter set p. For each layer
+with a hit, the residuals at the seed parameters are
+
+``r_2L = sat18(phi_L - phi_pred_L(p))`` and ``r_2L+1 = sat18(z_L - z_pred_L(p))``
+
+and both are 0 for a layer without a hit (layer index L is 0 to 5).
+
+The coefficient set is ``s = 32 * engine + 8 * eta + proj_mask``. ``engine``
+is 0 for A and 1 for B. ``proj_mask`` has bit k set when projection layer k
+(ascending) has a hit. ``eta`` is the number of the three thresholds
+``eta_thr`` that ``|tanl|`` of the seed parameters reaches or exceeds.
+
+``dp_j = (sum over i of C[s][j][i] * r_i + 2048) >>> 12``
+
+``p'_j = sat18(p_j + dp_j)``
+
+The sums are exact and rounded once. The residuals at the fitted parameters
+are ``r'`` as above with ``p'`` in place of ``p``, and
+
+``chi2 = sat16((sum over layers with a hit of w_phi_L * r'_2L^2 + w_z_L * r'_2L+1^2) >> chi_shift)``
+
+with ``sat16`` clamping to 65535. A candidate with ``chi2 > chi_cut`` is
+dropped and counted. The track reports ``p'`` and ``chi2``. Without the
+fitter the track reports the seed parameters and a chi-square of 0, and no
+candidate is dropped here.
+
+Duplicate removal
+-----------------
+
+The candidates of an event are kept in a buffer of 128 entries. When a
+candidate finds the buffer full, it is dropped, the event is flagged, and the
+prefix of its engine ends at its seed index (see Truncation).
+
+Output order is engine A then engine B, each in the order the engine
+produced them. Candidates beyond their engine's prefix are removed first.
+Two candidates share a hit when they have a hit on the same layer with the
+same id. With the duplicate threshold N (1 to 6), survival is decided in
+rank order. A candidate ranks before another when its chi-square is lower,
+or equal and it comes earlier in output order. Taking candidates in rank
+order, a candidate is discarded when an already kept candidate shares at
+least N hits with it, and kept otherwise. Only kept candidates discard
+others. The kept candidates are output in output order. A threshold of 0 or
+7 removes nothing. In a build without duplicate removal nothing is removed
+and the output order is the same.
+
+Output words
+------------
+
+Each event produces a header, three words per track, and a trailer, in this
+order. Bits 63:61 give the word type. Fields not listed are 0.
+
+Header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:61
+     - 1
+   * - 60:53
+     - tag
+   * - 52:45
+     - table version
+   * - 44
+     - malformed
+   * - 43
+     - cut
+   * - 42:37
+     - truncated per layer (bit 37 is layer 1)
+   * - 36:31
+     - malformed per layer (bit 31 is layer 1)
+
+Track word 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:61
+     - 2
+   * - 60
+     - engine (0 A, 1 B)
+   * - 59:52
+     - seed index
+   * - 51:45
+     - road
+   * - 44:36
+     - KA
+   * - 35:27
+     - KB
+   * - 26:18
+     - KC
+   * - 17:0
+     - curvature
+
+Track word 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:61
+     - 3
+   * - 60:43
+     - phi0
+   * - 42:25
+     - z0
+   * - 24:7
+     - tan-lambda
+   * - 6:1
+     - hit mask (bit 1 is layer 1)
+
+Track word 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:61
+     - 4
+   * - 60:45
+     - chi-square
+   * - 41:0
+     - hit ids, 7 bits per layer, layer 1 in bits 6:0; 0 where the mask bit is clear
+
+Trailer (with ``m_trk_tlast``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:61
+     - 7
+   * - 60:53
+     - tag
+   * - 52:45
+     - tracks in this event's output
+   * - 44:37
+     - prefix of engine A
+   * - 36:29
+     - prefix of engine B
+   * - 28
+     - cut
+   * - 27
+     - candidate buffer full
+   * - 26
+     - output buffer full
+   * - 25
+     - malformed
+   * - 24
+     - some layer truncated at 128 hits
+   * - 23:16
+     - candidates that entered the candidate buffer
+
+Truncation and prefixes
+-----------------------
+
+Every loss inside the block leaves an output that the trailer describes.
+
+* The prefix of an engine is the number of its leading seed hits, in seed
+  order, whose work is complete. The event's tracks are exactly those that
+  the rules above give for the seed hits below the prefixes. Without
+  truncation each prefix equals the hit count of the engine's seed layer.
+* A cut during processing sets each prefix to the number of seed hits whose
+  work had completely left the engine in the cycle of the cut.
+* A candidate that finds the candidate buffer full lowers its engine's
+  prefix to its seed index, so the rest of its seed hit is removed too.
+* The output buffer holds 384 tracks. Space for each event's header and
+  trailer is reserved. Once a track of an event finds the buffer full, that
+  track and the rest of the event's tracks are dropped. The trailer then
+  gives the number of tracks written and sets the output-full flag. An event
+  that cannot reserve its header and trailer is dropped whole and counted.
+* A malformed event and an event cut before it started have prefixes of 0.
+
+A sink that holds ``m_trk_tready`` low for one event period (216 cycles)
+from the start of an event at the candidate cap loses nothing.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - hit outside the window
+     - dropped, window-drop counter
+   * - 129th hit of a layer
+     - dropped, layer truncated flag in header and trailer
+   * - header failing the tag check, or whose buffer holds a newer event
+     - it and its words discarded, framing-drop counter
+   * - word with another tag inside an event
+     - event malformed on that layer, header and trailer only
+   * - invalid word type inside an event
+     - event malformed on that layer
+   * - header inside an open event
+     - open event malformed, new header judged as usual
+   * - hit, trailer or invalid word outside an event
+     - dropped, framing-drop counter
+   * - header of a newer event takes a buffer still in use
+     - older event cut, cut counter
+   * - candidate buffer full
+     - prefix lowered, flag
+   * - output buffer full
+     - rest of the event's tracks dropped, flag
+   * - no space for an event's header and trailer
+     - event dropped whole, dropped counter
+   * - candidate over the chi-square cut
+     - dropped, counter
+   * - candidate under the minimum hit count
+     - dropped, counter
+
+Registers
+---------
+
+The APB4 port is 32 bits wide with no wait states. A read of an unmapped
+address returns 0 with ``pslverr``. A write is refused with ``pslverr`` and
+has no effect when the address is unmapped or read-only, when ``pstrb`` is
+not all ones, or when it writes a table register or the commit register
+while the shadow is protected.
+
+Tables and commit
+~~~~~~~~~~~~~~~~~
+
+Every table register is a shadow. Software writes the shadow and then writes
+``COMMIT``. The commit is pending until it binds to the first event whose
+first header is accepted after the commit write. That event and every later
+one run entirely under the new tables. Its header reports the new table
+version, which is one more than the previous version (mod 256). A commit
+written while no event is in flight applies at once. The shadow is protected
+from the commit write until every stage has switched, that is until the
+bound event has reached the output stage.
+
+A commit written in the same cycle as an event's first header binds to a
+later event.
+
+The fit coefficients are in two banks. Software writes rows of the inactive
+bank through the staging registers and ``FIT_CMD``. A commit with the
+fit-bank bit set makes the inactive bank active for the bound event and
+later ones. A commit without it leaves the fitter on its current bank.
+Software must write every row of the inactive bank that will be used before
+setting the bit.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4C535446
+   * - 0x0004
+     - IP_VERSION
+     - RO
+     - 0x00010000
+   * - 0x0008
+     - CTRL
+     - W
+     - bit 0: write 1 to clear counters; reads 0
+   * - 0x000C
+     - STATUS
+     - RO
+     - bit 0 commit pending, bit 1 shadow protected, bit 2 fit command busy,
+       bit 3 fit bank of the latest commit, bits 15:8 table version
+   * - 0x0010
+     - COMMIT
+     - W
+     - bit 0 commit, bit 1 swap fit bank; reads 0
+   * - 0x0014
+     - SCRATCH
+     - RW
+     - 32 bits, reset 0
+   * - 0x0018
+     - FIT_CMD
+     - RW
+     - bits 5:0 set, bits 9:8 parameter, bit 16 write row, bit 17 read row,
+       bit 31 busy (RO); writing both bit 16 and 17 or writing while busy is
+       refused
+   * - 0x001C
+     - CONFIG
+     - RO
+     - bit 0 fitter, bit 1 R-z filter, bit 2 duplicate removal, bits 31:16
+       bins per layer
+
+``FIT_CMD`` with bit 16 writes the twelve staging words to row (set,
+parameter) of the inactive bank. With bit 17 it reads that row into the
+staging words. Busy clears within 4 cycles.
+
+Counters
+~~~~~~~~
+
+All counters are 32 bits, reset to 0, and cleared by ``CTRL``. The event
+snapshot is loaded when an event's trailer is written or the event is
+dropped. Totals saturate at 0xFFFFFFFF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Content
+   * - 0x0100 to 0x0114
+     - EV_HITS1 to EV_HITS6
+     - hits kept per layer
+   * - 0x0118, 0x011C
+     - EV_SEEDS_A, EV_SEEDS_B
+     - seed hits looped
+   * - 0x0120, 0x0124
+     - EV_HALTS_A, EV_HALTS_B
+     - encoder halt cycles
+   * - 0x0128, 0x012C
+     - EV_NOROAD_A, EV_NOROAD_B
+     - seed hits with no road
+   * - 0x0130
+     - EV_CANDS
+     - candidates that entered the candidate buffer
+   * - 0x0134
+     - EV_TRACKS
+     - tracks written
+   * - 0x0138
+     - EV_INFO
+     - bits 7:0 tag, 15:8 version, 16 malformed, 17 cut, 18 candidate
+       buffer full, 19 output buffer full, 20 some layer truncated, 21 dropped
+   * - 0x013C
+     - EV_PREFIX
+     - bits 7:0 engine A, 15:8 engine B
+   * - 0x0140, 0x0144
+     - EV_LOOP_A, EV_LOOP_B
+     - cycles from the first seed-list read to the cycle the last seed hit
+       left the coincidence stage
+   * - 0x0180
+     - TOT_EVENTS
+     - events output or dropped
+   * - 0x0184
+     - TOT_MALFORMED
+     - malformed events
+   * - 0x0188
+     - TOT_CUT
+     - cut events
+   * - 0x018C
+     - TOT_TRUNCATED
+     - events with any truncation flag
+   * - 0x0190
+     - TOT_DROPPED
+     - events dropped whole
+   * - 0x0194
+     - TOT_WINDOW_DROPS
+     - hits outside a window, all layers
+   * - 0x0198
+     - TOT_FRAME_DROPS
+     - framing drops, all layers
+   * - 0x019C
+     - TOT_CHI_DROPS
+     - candidates over the chi-square cut
+   * - 0x01A0
+     - TOT_MINHIT_DROPS
+     - candidates under the minimum hit count
+   * - 0x01A4, 0x01A8
+     - TOT_SEEDS_A, TOT_SEEDS_B
+     - seed hits looped
+   * - 0x01AC, 0x01B0
+     - TOT_LOOP_A, TOT_LOOP_B
+     - loop cycles, as EV_LOOP_A and EV_LOOP_B
+
+Tables
+~~~~~~
+
+All table registers are RW shadows, reset to 0. Signed fields are two's
+complement in the low bits shown; the bits above read 0 and are ignored on
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x0200 + 16 l
+     - ING_PHI_LOW (layer l+1)
+     - bits 15:0
+   * - 0x0204 + 16 l
+     - ING_PHI_HIGH
+     - bits 15:0
+   * - 0x0208 + 16 l
+     - ING_SHIFT
+     - bits 2:0
+   * - 0x0300 + 32 l
+     - FIT_C_CURV (layer l+1)
+     - bits 17:0, signed
+   * - 0x0304 + 32 l
+     - FIT_C_PHI0
+     - bits 17:0, signed
+   * - 0x0308 + 32 l
+     - FIT_OFF_PHI
+     - bits 19:0, signed
+   * - 0x030C + 32 l
+     - FIT_C_Z0
+     - bits 17:0, signed
+   * - 0x0310 + 32 l
+     - FIT_C_TANL
+     - bits 17:0, signed
+   * - 0x0314 + 32 l
+     - FIT_OFF_Z
+     - bits 15:0, signed
+   * - 0x0318 + 32 l
+     - FIT_W_PHI
+     - bits 15:0
+   * - 0x031C + 32 l
+     - FIT_W_Z
+     - bits 15:0
+   * - 0x03C0
+     - FIT_CHI_SHIFT
+     - bits 4:0
+   * - 0x03C4
+     - FIT_CHI_CUT
+     - bits 15:0
+   * - 0x03C8 + 4 k
+     - FIT_ETA_THR0 to 2
+     - bits 16:0
+   * - 0x03D4
+     - DUP_N
+     - bits 2:0
+   * - 0x0400 + 4 i
+     - FIT_STAGE0 to 11
+     - bits 17:0, signed; coefficient i of the staged row
+   * - E + 0x000
+     - ALIGN_X
+     - bits 15:0 ratio, 26:16 offset (signed), 31 reverse
+   * - E + 0x004
+     - ALIGN_Y
+     - as ALIGN_X
+   * - E + 0x008
+     - MIN_HITS
+     - bits 2:0
+   * - E + 0x010
+     - RZ_DRX
+     - bits 15:0, signed
+   * - E + 0x014
+     - RZ_DRY
+     - bits 15:0, signed
+   * - E + 0x018
+     - RZ_TOL
+     - bits 31:0
+   * - E + 0x040 + 4 (3 j + i)
+     - SEED_COEF
+     - bits 17:0, signed; parameter j, input i (0 seed, 1 X, 2 Y)
+   * - E + 0x100 + 32 k + 0x00 to 0x14
+     - PROJ_C_CURV, PROJ_C_PHI0, PROJ_OFF_PHI, PROJ_C_Z0, PROJ_C_TANL,
+       PROJ_OFF_Z
+     - projection layer k, fields as the FIT registers of the same names
+   * - E + 0x100 + 32 k + 0x18
+     - PROJ_WIN
+     - bits 15:0 win_phi, 27:16 win_z
+   * - E + 0x100 + 32 k + 0x1C
+     - PROJ_RANGE
+     - bits 2:0, bins read each side
+   * - E + 0x800 + 4 e
+     - MAP entry e (0 to 63)
+     - bits 6:0 first X, 11:8 mask X, 22:16 first Y, 27:24 mask Y, 30
+       neg_en, 31 pos_en
+
+E is 0x1000 for engine A and 0x2000 for engine B. Row i of a fit coefficient
+set holds coefficient i in bits ``18 i + 17`` to ``18 i``, for the residual
+order of the Fit section.
+
+Meeting requests
+----------------
+
+* Both engines read one store bank: the bank serves one hit per cycle,
+  alternating between readers that can take a hit. The order between them
+  is free and does not change any output.
+* Both engines offer a candidate to the fitter in one cycle: they are taken
+  alternately. The interleaving is free because duplicate removal restores
+  the output order.
+* A commit write and an event's first header in one cycle: the event keeps
+  the old version.
+* A cut and the completion of a seed hit in one cycle: the seed hit counts
+  as complete if its last candidate left its engine in that cycle or before.
+* An APB write to a table register and a stage switching to the shadow
+  cannot meet, because the shadow is protected from the commit until every
+  stage has switched.
+* The fitter reads only the active coefficient bank and APB accesses only the
+  inactive one.
