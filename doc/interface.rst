@@ -148,9 +148,9 @@ The sample configuration and its tests use six barrel layers in a 1 T
 field. Layers 1 to 3 lie at radii of 40, 60 and 100 cm with 2 mm bins, as in
 the curved-track paper ("Curved Track Segment Finding Using Tiny Triplet
 Finder", section II). Layers 4 to 6 lie at 110, 125 and 140 cm with 4 mm bins,
-so that layer 3 sets the sector width of about 1 rad. A phi strip is a
-quarter (layers 1 to 3) or an eighth (layers 4 to 6) of a bin, so ``shift`` is
-3 on every layer when the window starts at the sector edge. The z LSB is 1 mm.
+so that layer 3 sets the sector width of about 1 rad. A phi strip is 0.5 mm
+on every layer, so ``shift`` is 2 on layers 1 to 3 and 3 on layers 4 to 6 when
+the window starts at the sector edge. The z LSB is 1 mm.
 
 Hit acceptance and binning
 --------------------------
@@ -185,7 +185,10 @@ Each layer accepts or rejects each header it receives.
 
 A rejected header and every word after it, up to the next accepted header,
 are discarded and counted as framing drops. A rejected header does not
-change ``last``.
+change ``last``. The word that makes an event malformed is not
+counted as a framing drop, but the words dropped after it are. Words of an
+event whose buffer a newer tag has taken are handled as usual on their
+layer, and that layer's close of the event does not count.
 
 Inside an open event, a hit or trailer whose tag differs from the header's
 closes the event on that layer as malformed, and the words after it up to the
@@ -606,7 +609,8 @@ Control and status
      - STATUS
      - RO
      - bit 0 commit pending, bit 1 shadow protected, bit 2 fit command busy,
-       bit 3 fit bank of the latest commit, bits 15:8 table version
+       bit 3 fit bank of the latest commit, bits 15:8 table version of the
+       latest bound commit (the old version while a commit is pending)
    * - 0x0010
      - COMMIT
      - W
@@ -628,8 +632,9 @@ Control and status
        bins per layer
 
 ``FIT_CMD`` with bit 16 writes the twelve staging words to row (set,
-parameter) of the inactive bank. With bit 17 it reads that row into the
-staging words. Busy clears within 4 cycles.
+parameter) of the inactive bank, the bank other than STATUS bit 3. With bit
+17 it reads that row into the staging words. Busy clears within 4 cycles. A
+``FIT_CMD`` write is refused while the shadow is protected.
 
 Counters
 ~~~~~~~~
@@ -684,7 +689,8 @@ dropped. Totals saturate at 0xFFFFFFFF.
      - cut events
    * - 0x018C
      - TOT_TRUNCATED
-     - events with any truncation flag
+     - events with a truncated layer, a full candidate buffer or a full
+       output buffer (a cut alone counts in TOT_CUT only)
    * - 0x0190
      - TOT_DROPPED
      - events dropped whole

@@ -1,0 +1,473 @@
+import copy
+import functools
+
+import numpy as np
+
+import lst_core
+import lst_gen
+import lst_regs
+from lst_core import hit_word, header_word, trailer_word, invalid_word
+
+LAYERS = lst_core.LAYERS
+
+
+# SMALL CONFIGURATIONS
+
+def flat_tables():
+    """Tables with phi equal to bin on every layer and every other
+    parameter 0; the base of the directed configurations."""
+    tables = lst_regs.empty_tables()
+    for layer in range(LAYERS):
+        tables["ing"][layer] = {"phi_low": 0, "phi_high": 511, "shift": 0}
+    for eng in tables["eng"]:
+        eng["min_hits"] = 3
+        for proj in eng["proj"]:
+            proj.update({"win_phi": 0, "win_z": 0, "range": 0})
+    tables["dup_n"] = 3
+    return tables
+
+
+def straight_tables():
+    """Plane B on layer 3 in half units, plane A on layer 1 read reversed
+    from KB, plane C on layer 2 from bin 0. Road r uses A positions r and
+    r+1 and C position r, so it fires where KA + KC = KB."""
+    tables = flat_tables()
+    eng = tables["eng"][0]
+    eng["align"] = [{"ratio": 16384, "offset": 0, "reverse": 1},
+                    {"ratio": 0, "offset": 0, "reverse": 0}]
+    for r in range(64):
+        eng["map"][r] = {"first_x": r, "mask_x": 0b0011, "first_y": r, "mask_y": 0b0001,
+                         "neg": 0, "pos": 1}
+    # curvature = A + C - B, phi0 = A, z0 = zB, tan-lambda = zC - zA
+    eng["seed_coef"] = [[-4096, 4096, 4096], [0, 4096, 0], [4096, 0, 0], [0, -4096, 4096]]
+    return tables
+
+
+@functools.lru_cache(maxsize=4)
+def _curved(seed, pt_map):
+    return lst_gen.curved_tables(seed=seed, pt_map=pt_map)
+
+
+def curved_tables(case):
+    tables, info = _curved(case.get("table_seed", 7), case.get("pt_map", lst_gen.PT_MAP))
+    tables = copy.deepcopy(tables)
+    if not case.get("engine_b", True):
+        for entry in tables["eng"][1]["map"]:
+            entry["pos"] = entry["neg"] = 0
+    return tables, info
+
+
+# STREAM HELPERS
+
+def layer_event(tag, layers, start, gap=1):
+    """Words of one event on a fixed schedule: the header at start, one hit
+    every gap cycles, then the trailer. layers: six lists of (phi, z)."""
+    words = []
+    for layer, hits in enumerate(layers):
+        t = start
+        words.append((t, layer, header_word(tag), None))
+        for phi, z in hits:
+            t += gap
+            words.append((t, layer, hit_word(tag, phi, z), None))
+        words.append((t + 1, layer, trailer_word(tag), None))
+    return words
+
+
+def end_of(words):
+    return max(w[0] for w in words) if words else 0
+
+
+def stimulus(tables, build_ops, words, **extra):
+    result = {"ops": build_ops, "hits": words, "tables": tables}
+    result.update(extra)
+    return result
+
+
+# CASE KINDS
+
+def case_straight_example(case, rng):
+    tables = straight_tables()
+    words = []
+    # the documents' example: A at 27 and 4, C at 3, B (half units) at 30 and 8
+    ev0 = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []]
+    words += layer_event(1, ev0, 0)
+    # straight tracks with KA + KC = KB, including bin 0 and the top bins
+    tracks = [(12, 40), (33, 17), (50, 60), (0, 0), (63, 63), (20, 21)]
+    ev1 = [[], [], [], [], [], []]
+    for n, (a, c) in enumerate(tracks):
+        ev1[0].append((a, 10 + n))
+        ev1[1].append((c, 20 + n))
+        ev1[2].append((a + c, 30 + n))
+    words += layer_event(2, ev1, 400)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def case_curved(case, rng):
+    tables, info = curved_tables(case)
+    geo = info["geometry"]
+    period = case.get("period", 216)
+    words = []
+    truth = []
+    first_tag = case.get("first_tag", 1)
+    for n in range(case["events"]):
+        layers, event_truth = lst_gen.curved_event(
+            rng, geo, case.get("tracks", 20), case.get("hits_per_layer", 48))
+        if not case.get("noise", True):
+            layers = [[h for h in hits if h[2] >= 0] for hits in layers]
+        for layer in case.get("empty_layers", {}).get(str(n), []):
+            layers[layer - 1] = []
+        tag = (first_tag + n) & 0xFF
+        words += lst_gen.event_words(tag, layers, n * period, rng,
+                                     spread=case.get("spread", 120), skew=case.get("skew", 8))
+        truth.append(event_truth)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words, truth=truth,
+                    info=info)
+
+
+def all_roads_tables():
+    tables = flat_tables()
+    eng = tables["eng"][0]
+    eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
+                    {"ratio": 0, "offset": 0, "reverse": 0}]
+    for e in range(64):
+        eng["map"][e] = {"first_x": e, "mask_x": 0xF, "first_y": e, "mask_y": 0xF,
+                         "neg": 1, "pos": 1}
+    eng["seed_coef"] = [[0, 4096, 0], [0, 0, 4096], [4096, 0, 0], [0, 0, 0]]
+    return tables
+
+
+def case_all_roads(case, rng):
+    """Every road of engine A fires on one seed hit: the windows start at bin
+    0, entry e uses positions e to e+3 on both layers, and every fourth bin
+    holds a hit."""
+    tables = all_roads_tables()
+    tables["dup_n"] = 0
+    grid = [(4 * i, i) for i in range(32)]
+    words = []
+    # one seed hit: 128 roads, 128 triplets, a full candidate buffer
+    words += layer_event(1, [grid, grid, [(200, 5)], [], [], []], 0)
+    # two seed hits: the second seed's first candidate finds the buffer full
+    words += layer_event(2, [grid, grid, [(200, 5), (300, 6)], [], [], []], 3000)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def case_dedup_switch(case, rng):
+    """A duplicate threshold committed for the event right behind one with
+    128 candidates, so that the second starts while the first is emitted.
+    Roads that read the same X and Y hits give identical triplets, which a
+    threshold of 3 removes and a threshold of 6 keeps."""
+    tables = all_roads_tables()
+    tables["dup_n"] = 3
+    grid = [(4 * i, i) for i in range(32)]
+    ops = lst_gen.program_ops(tables, None)
+    ops.append({"op": "W", "addr": lst_regs.DUP_N, "data": 6})
+    words = layer_event(1, [grid, grid, [(200, 5)], [], [], []], 0)
+    start = end_of(words) + 2
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": start - 12})
+    words += layer_event(2, [grid, grid, [(210, 7)], [], [], []], start)
+    words += layer_event(3, [grid, grid, [(220, 9)], [], [], []], start + 6000)
+    return stimulus(tables, ops, words)
+
+
+def case_commit_lost_event(case, rng):
+    """Commits bound to an event that is malformed and to one that is cut
+    before it starts; the events behind them run on the new tables."""
+    tables = straight_tables()
+    ops = lst_gen.program_ops(tables, None)
+    basic = [[(27, 0), (4, 0), (40, 0), (10, 0)], [(3, 0), (10, 0), (40, 0)],
+             [(30, 0), (8, 0), (50, 0)], [], [], []]
+    spacing = 1500
+    words = []
+    for n, tag in enumerate((1, 2, 3, 4, 5, 6)):
+        ev = layer_event(tag, basic, n * spacing)
+        if tag == 2:
+            ev = [w if not (w[1] == 1 and w[2] >> 62 == 0) else (w[0], 1, hit_word(7, 3, 0), None)
+                  for w in ev]
+        if tag == 4:
+            # layer 6 loses the header, so its trailer falls outside an event
+            ev = [w for w in ev if not (w[1] == 5 and w[2] >> 62 == 1)]
+        words += ev
+    # version 2 turns off roads 0 to 31, bound to the malformed event 2
+    for e in range(32):
+        entry = dict(tables["eng"][0]["map"][e], pos=0)
+        ops.append({"op": "W", "addr": lst_regs.map_addr(0, e),
+                    "data": lst_regs.encode_map_entry(entry), "cycle": 300 + 4 * e})
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": 700})
+    # version 3 turns them on again, bound to event 4, which never fills and
+    # is cut when event 6 takes its buffer
+    t = 2 * spacing + 300
+    for e in range(32):
+        ops.append({"op": "W", "addr": lst_regs.map_addr(0, e),
+                    "data": lst_regs.encode_map_entry(tables["eng"][0]["map"][e]),
+                    "cycle": t + 4 * e})
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": t + 400})
+    return stimulus(tables, ops, words)
+
+
+def case_edge_roads(case, rng):
+    """Windows reaching past bin 0 and bin 511 on both engines, with a
+    random map that also uses positions past 127."""
+    tables = flat_tables()
+    for engine in range(2):
+        eng = tables["eng"][engine]
+        eng["align"] = [{"ratio": 16384, "offset": -64, "reverse": 0},
+                        {"ratio": 16384, "offset": 63, "reverse": 1}]
+        for e in range(64):
+            eng["map"][e] = {"first_x": int(rng.integers(0, 128)),
+                             "mask_x": int(rng.integers(1, 16)),
+                             "first_y": int(rng.integers(0, 128)),
+                             "mask_y": int(rng.integers(1, 16)),
+                             "neg": int(rng.integers(0, 2)), "pos": int(rng.integers(0, 2))}
+        # first used position outside 0..511 on X at bin 0 and on Y at bin 511
+        eng["map"][0] = {"first_x": 61, "mask_x": 0b1001, "first_y": 62, "mask_y": 0b0011,
+                         "neg": 0, "pos": 1}
+        eng["map"][1] = {"first_x": 64, "mask_x": 0b0001, "first_y": 62, "mask_y": 0b0011,
+                         "neg": 0, "pos": 1}
+        eng["seed_coef"] = [[0, 4096, 0], [4096, 0, 0], [0, 0, 4096], [0, 0, 0]]
+        for proj in eng["proj"]:
+            proj.update({"c_phi0": 4096, "win_phi": 3, "win_z": 2047, "range": 1})
+        eng["rz_drx"], eng["rz_dry"], eng["rz_tol"] = 1, 1, 4
+    words = []
+    # hits on every third bin from the edge, seeds at and near the edge
+    for n in range(2):
+        layers = []
+        for layer in range(LAYERS):
+            if layer in (2, 5):
+                bins = [0, 1, 2, 7, 30, 63, 64, 100]
+            else:
+                bins = list(range(0, 48, 3))
+            if n:
+                bins = [511 - b for b in bins]
+            order = rng.permutation(len(bins))
+            layers.append([(bins[i], 0 if bins[i] in (0, 511) else int(rng.integers(-8, 9)))
+                           for i in order])
+        words += layer_event(1 + n, layers, 3000 * n)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def case_dense_bin(case, rng):
+    tables = straight_tables()
+    eng = tables["eng"][0]
+    eng["rz_drx"], eng["rz_dry"], eng["rz_tol"] = 1, 1, 6
+    words = []
+    # many hits in one bin: 10 in A bin 20 and 3 in bin 19, 9 in C bin 5
+    a = [(20, int(rng.integers(-10, 11))) for _ in range(10)]
+    a += [(19, int(rng.integers(-10, 11))) for _ in range(3)]
+    order = rng.permutation(len(a))
+    a = [a[i] for i in order]
+    c = [(5, int(rng.integers(-10, 11))) for _ in range(9)]
+    words += layer_event(1, [a, c, [(25, 0)], [], [], []], 0)
+    # 128 hits in one A bin against one C hit and one seed
+    a = [(40, 0)] * 128
+    words += layer_event(2, [a, [(10, 0)], [(50, 0)], [], [], []], 3000)
+    # 128 seed hits in one bin
+    words += layer_event(3, [[(50, 0)], [(10, 0)], [(60, 0)] * 128, [], [], []], 6000)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def case_layer_129(case, rng):
+    tables = straight_tables()
+    words = []
+    # 129 hits in the window on layer 2 and five outside it
+    c = [(int(rng.integers(0, 64)), 0) for _ in range(129)]
+    for n in (3, 40, 77, 100, 131):
+        c.insert(n, (600 + n, 0))
+    a = [(int(rng.integers(0, 64)), 0) for _ in range(20)]
+    b = [(int(rng.integers(0, 128)), 0) for _ in range(4)]
+    words += layer_event(1, [a, c, b, [], [], []], 0)
+    # 130 hits on the seed layer
+    b = [(int(rng.integers(0, 128)), 0) for _ in range(130)]
+    words += layer_event(2, [[(10, 0), (30, 0)], [(5, 0)], b, [], [], []], 3000)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def case_registers(case, rng):
+    R, W = "R", "W"
+    ops = [{"op": R, "addr": a} for a in (lst_regs.ID, lst_regs.IP_VERSION,
+                                         lst_regs.CONFIG, lst_regs.STATUS,
+                                         lst_regs.SCRATCH, lst_regs.CTRL,
+                                         lst_regs.COMMIT)]
+    ops += [{"op": W, "addr": lst_regs.SCRATCH, "data": 0xA5C3_0F96},
+            {"op": R, "addr": lst_regs.SCRATCH}]
+    # unmapped reads and writes, read-only writes
+    for addr in (0x0020, 0x00FC, 0x0148, 0x01B4, 0x020C, 0x03D8, 0x0430,
+                 0x100C, 0x101C, 0x1070, 0x1160, 0x1900, 0x3000, 0xFFFC):
+        ops.append({"op": R, "addr": addr})
+        ops.append({"op": W, "addr": addr, "data": 0xFFFFFFFF})
+    for addr in (lst_regs.ID, lst_regs.IP_VERSION, lst_regs.STATUS, lst_regs.CONFIG,
+                 0x0100, 0x0138, 0x0180, 0x01B0):
+        ops.append({"op": W, "addr": addr, "data": 0x12345678})
+        ops.append({"op": R, "addr": addr})
+    # field masks of the table registers
+    for addr in (lst_regs.ing_addr(2, "shift"), lst_regs.ing_addr(5, "phi_high"),
+                 lst_regs.fit_addr(0, "c_curv"), lst_regs.fit_addr(3, "off_phi"),
+                 lst_regs.fit_addr(5, "off_z"), lst_regs.fit_addr(1, "w_z"),
+                 lst_regs.FIT_CHI_SHIFT, lst_regs.FIT_ETA_THR + 8, lst_regs.DUP_N,
+                 lst_regs.FIT_STAGE + 44, lst_regs.eng_addr(0, 0x000),
+                 lst_regs.eng_addr(1, 0x004), lst_regs.eng_addr(0, 0x008),
+                 lst_regs.eng_addr(1, 0x018), lst_regs.eng_addr(0, 0x06C),
+                 lst_regs.proj_addr(1, 2, 0x08), lst_regs.proj_addr(0, 1, 0x18),
+                 lst_regs.proj_addr(1, 0, 0x1C), lst_regs.map_addr(0, 0),
+                 lst_regs.map_addr(1, 63)):
+        for data in (0xFFFFFFFF, 0x5A5A5A5A):
+            ops.append({"op": W, "addr": addr, "data": data})
+            ops.append({"op": R, "addr": addr})
+    # fit row write and read back through the staging registers
+    values = [int(v) & 0x3FFFF for v in rng.integers(-(1 << 17), 1 << 17, 12)]
+    for i, v in enumerate(values):
+        ops.append({"op": W, "addr": lst_regs.FIT_STAGE + 4 * i, "data": v})
+    ops.append({"op": W, "addr": lst_regs.FIT_CMD, "data": 5 | 2 << 8 | 1 << 16})
+    ops += [{"op": R, "addr": lst_regs.SCRATCH}] * 2
+    for i in range(12):
+        ops.append({"op": W, "addr": lst_regs.FIT_STAGE + 4 * i, "data": 0})
+    ops.append({"op": W, "addr": lst_regs.FIT_CMD, "data": 5 | 2 << 8 | 1 << 17})
+    ops += [{"op": R, "addr": lst_regs.SCRATCH}] * 2
+    for i in range(12):
+        ops.append({"op": R, "addr": lst_regs.FIT_STAGE + 4 * i})
+    ops.append({"op": W, "addr": lst_regs.FIT_CMD, "data": 5 | 3 << 16})
+    ops.append({"op": W, "addr": lst_regs.CTRL, "data": 1})
+    # the straight configuration, committed, then one empty event
+    tables = straight_tables()
+    ops += lst_gen.program_ops(tables, None)
+    ops.append({"op": R, "addr": lst_regs.map_addr(0, 17)})
+    words = layer_event(1, [[], [], [], [], [], []], 0)
+    words += layer_event(2, [[(27, 0)], [(3, 0)], [(30, 0)], [], [], []], 400)
+    return stimulus(tables, ops, words)
+
+
+def case_framing(case, rng):
+    """Tag errors, invalid words, lost trailers and headers, words outside
+    an event, a repeated event, a corrupted tag and a resynchronization."""
+    tables = straight_tables()
+    words = []
+    basic = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []]
+    spacing = 400
+
+    def sequence(tag):
+        rows = [[header_word(tag)] + [hit_word(tag, p, z) for p, z in hits]
+                + [trailer_word(tag)] for hits in basic]
+        return rows
+
+    def send(start, rows):
+        for layer, row in enumerate(rows):
+            for n, word in enumerate(row):
+                words.append((start + n, layer, word, None))
+
+    t = 0
+    send(t, sequence(1))
+    t += spacing
+    # a hit with another tag on layer 2
+    rows = sequence(2)
+    rows[1][1] = hit_word(9, 3, 0)
+    send(t, rows)
+    t += spacing
+    # an invalid word on layer 4
+    rows = sequence(3)
+    rows[3].insert(1, invalid_word(3))
+    send(t, rows)
+    t += spacing
+    # the trailer of layer 5 is lost, so the next header closes the event
+    rows = sequence(4)
+    rows[4].pop()
+    send(t, rows)
+    # hits and a trailer outside an event on layer 1
+    send(t + 200, [[hit_word(4, 5, 0), trailer_word(4)]])
+    t += spacing
+    send(t, sequence(5))
+    # a repeated event on layer 3 after its trailer
+    send(t + 200, [[], [], [header_word(5), hit_word(5, 30, 0), trailer_word(5)]])
+    t += spacing
+    # a corrupted tag on layer 2: event 6 never fills and is cut by event 8
+    rows = sequence(6)
+    rows[1][0] = header_word(6 ^ 0x40)
+    send(t, rows)
+    t += spacing
+    for tag in (7, 8, 100, 101, 102):
+        # every link jumps ahead at 100, which is rejected; 101 resynchronizes
+        send(t, sequence(tag))
+        t += spacing
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def case_cut(case, rng):
+    """Events whose buffer is taken by a newer event while they are still
+    running, so the trailer gives the prefixes."""
+    tables, info = curved_tables(case)
+    geo = info["geometry"]
+    words = []
+    truth = []
+    # (start, tracks, hits per layer, spread): a full event, a short one, and
+    # the header two tags on that takes the first event's buffer
+    schedule = [(0, 20, 48, 60), (70, 4, 10, 12), (100, 20, 48, 60),
+                (1500, 20, 48, 60), (1570, 4, 10, 12), (1620, 10, 20, 30),
+                (4000, 20, 48, 60)]
+    for n, (start, tracks, hits, spread) in enumerate(schedule):
+        layers, event_truth = lst_gen.curved_event(rng, geo, tracks, hits)
+        words += lst_gen.event_words(1 + n, layers, start, rng, spread=spread, skew=2)
+        truth.append(event_truth)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words, truth=truth, info=info)
+
+
+def case_map_swap(case, rng):
+    """A new engine A map (negative roads off) and duplicate threshold,
+    committed in the middle of an event while earlier events run."""
+    tables, info = curved_tables(case)
+    geo = info["geometry"]
+    period = 800
+    words = []
+    truth = []
+    n_events = 8
+    for n in range(n_events):
+        layers, event_truth = lst_gen.curved_event(rng, geo, 20, 48)
+        words += lst_gen.event_words(1 + n, layers, n * period, rng, spread=120, skew=4)
+        truth.append(event_truth)
+    ops = lst_gen.program_ops(tables, None)
+    new = copy.deepcopy(tables)
+    for entry in new["eng"][0]["map"]:
+        entry["neg"] = 0
+    new["dup_n"] = 6
+    # shadow writes during event 2, the commit in the middle of event 3
+    t = 2 * period + 100
+    for e, entry in enumerate(new["eng"][0]["map"]):
+        ops.append({"op": "W", "addr": lst_regs.map_addr(0, e),
+                    "data": lst_regs.encode_map_entry(entry), "cycle": t})
+        t += 4
+    ops.append({"op": "W", "addr": lst_regs.DUP_N, "data": 6, "cycle": t})
+    commit = 3 * period + 60
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": commit})
+    # refused while the commit is pending
+    ops.append({"op": "W", "addr": lst_regs.DUP_N, "data": 2, "cycle": commit + 8})
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": commit + 12})
+    ops.append({"op": "R", "addr": lst_regs.DUP_N, "cycle": commit + 16})
+    # after the last event: a commit with nothing in flight applies at once
+    end = n_events * period + 6000
+    ops.append({"op": "R", "addr": lst_regs.STATUS, "cycle": end})
+    ops.append({"op": "W", "addr": lst_regs.DUP_N, "data": 3, "cycle": end + 8})
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": end + 12})
+    ops.append({"op": "R", "addr": lst_regs.STATUS, "cycle": end + 20})
+    return stimulus(tables, ops, words, truth=truth, info=info, proc_bound=216)
+
+
+KINDS = {
+    "straight_example": case_straight_example,
+    "curved": case_curved,
+    "all_roads": case_all_roads,
+    "edge_roads": case_edge_roads,
+    "dense_bin": case_dense_bin,
+    "layer_129": case_layer_129,
+    "registers": case_registers,
+    "framing": case_framing,
+    "cut": case_cut,
+    "map_swap": case_map_swap,
+    "dedup_switch": case_dedup_switch,
+    "commit_lost_event": case_commit_lost_event,
+}
+
+
+def build_case(case, case_dir=None):
+    rng = np.random.default_rng(case.get("seed", 1))
+    result = KINDS[case["kind"]](case, rng)
+    if "proc_bound" in case:
+        result["proc_bound"] = case["proc_bound"]
+    result["targets"] = case.get("targets", {})
+    return result

@@ -1,0 +1,327 @@
+import os
+
+import numpy as np
+
+import lst_core
+import lst_gen
+import lst_regs
+from lst_model import modelled
+
+
+class Tally:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+        self.reported = 0
+
+    def check(self, ok, message):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            if self.reported < 40:
+                print("FAIL " + message)
+            self.reported += 1
+        return ok
+
+
+def read_words(path):
+    words = []
+    with open(path) as f:
+        for line in f:
+            line = line.split("#")[0].strip()
+            if line:
+                words.append(int(line.split()[-1], 16))
+    return words
+
+
+def read_counters(path):
+    counters = {}
+    if not os.path.exists(path):
+        return None
+    with open(path) as f:
+        for line in f:
+            fields = line.split()
+            if len(fields) < 2:
+                continue
+            name, value = fields[0], int(fields[1], 16)
+            if name.upper() not in lst_regs.COUNTER_ADDR:
+                try:
+                    name = lst_regs.COUNTERS[int(name, 16)]
+                except (ValueError, KeyError):
+                    continue
+            counters[name.upper()] = value
+    return counters
+
+
+def split_events(words):
+    events = []
+    current = []
+    for word in words:
+        current.append(word)
+        if word >> 61 == 7:
+            events.append(current)
+            current = []
+    return events, current
+
+
+def describe(word):
+    kind = word >> 61
+    if kind == 1:
+        return (f"header tag {(word >> 53) & 0xFF} version {(word >> 45) & 0xFF} "
+                f"malformed {(word >> 44) & 1} cut {(word >> 43) & 1} "
+                f"truncated {(word >> 37) & 0x3F:02x} malformed layers {(word >> 31) & 0x3F:02x}")
+    if kind == 7:
+        t = lst_core.decode_trailer(word)
+        return "trailer " + " ".join(f"{k} {v}" for k, v in t.items())
+    if kind == 2:
+        return (f"track0 engine {(word >> 60) & 1} seed {(word >> 52) & 0xFF} "
+                f"road {(word >> 45) & 0x7F} KA {(word >> 36) & 0x1FF} KB {(word >> 27) & 0x1FF} "
+                f"KC {(word >> 18) & 0x1FF} curv {lst_core.signed(word, 18)}")
+    if kind == 3:
+        return (f"track1 phi0 {lst_core.signed(word >> 43, 18)} z0 {lst_core.signed(word >> 25, 18)} "
+                f"tanl {lst_core.signed(word >> 7, 18)} mask {(word >> 1) & 0x3F:02x}")
+    if kind == 4:
+        ids = [(word >> (7 * layer)) & 0x7F for layer in range(6)]
+        return f"track2 chi2 {(word >> 45) & 0xFFFF} ids {ids}"
+    return f"word type {kind}"
+
+
+def expected_words(result, trailer, tally, backpressure):
+    """Expected words of one event for what its trailer reports, after
+    checking that the trailer is one the model allows."""
+    t = lst_core.decode_trailer(trailer)
+    tag = result.event.tag
+    full = result.full_prefixes if result.processed else (0, 0)
+    if not backpressure:
+        tally.check(not t["out_full"], f"event {tag}: output full without backpressure")
+    if result.certain:
+        if t["out_full"]:
+            return result.words(out_full=True, tracks_written=t["tracks"])
+        return result.words()
+
+    cut = bool(t["cut"]) if result.cut_uncertain else result.cut
+    cand_full = bool(t["cand_full"]) if result.cand_full_uncertain else result.cand_full
+    prefixes = tuple(t["prefixes"])
+    if not result.processed:
+        prefixes = (0, 0)
+    if not cut and not cand_full:
+        tally.check(prefixes == full, f"event {tag}: prefixes {prefixes} without a cut, "
+                    f"expected {full}")
+        tally.check(t["entered"] == result.entered,
+                    f"event {tag}: {t['entered']} entered, expected {result.entered}")
+        prefixes = full
+    ok = all(p <= f for p, f in zip(prefixes, full))
+    tally.check(ok, f"event {tag}: prefixes {prefixes} beyond the seed counts {full}")
+    within = sum(1 for engine in (0, 1) for c in result.candidates[engine]
+                 if c["seed"] < prefixes[engine])
+    entered = t["entered"]
+    if cand_full:
+        tally.check(entered == lst_core.CANDIDATES_MAX,
+                    f"event {tag}: candidate buffer full with {entered} entered")
+    tally.check(within <= entered <= lst_core.CANDIDATES_MAX,
+                f"event {tag}: {entered} entered, {within} inside the prefixes")
+    return result.words(prefixes=prefixes, cut=cut, cand_full=cand_full, entered=entered,
+                        out_full=bool(t["out_full"]),
+                        tracks_written=t["tracks"] if t["out_full"] else None)
+
+
+def decode_track(words):
+    w0, w1, w2 = words
+    par = [lst_core.signed(w0, 18), lst_core.signed(w1 >> 43, 18),
+           lst_core.signed(w1 >> 25, 18), lst_core.signed(w1 >> 7, 18)]
+    mask = (w1 >> 1) & 0x3F
+    ids = [(w2 >> (7 * layer)) & 0x7F for layer in range(6)]
+    return par, mask, ids
+
+
+def check(case_path, outdir, build):
+    case, stimulus, model = modelled(case_path, outdir, build)
+    results = [r for r in model["results"] if not r.stalled]
+    tally = Tally()
+    targets = stimulus.get("targets", {})
+    tb = {"ready_pct": 100}
+    tb.update(case.get("tb", {}))
+    backpressure = int(tb["ready_pct"]) < 100
+
+    path = os.path.join(outdir, "observed.txt")
+    if not tally.check(os.path.exists(path), f"no {path}"):
+        print(f"{tally.passed} passed, {tally.failed} failed")
+        return 1
+    observed, partial = split_events(read_words(path))
+    tally.check(not partial, f"{len(partial)} words after the last trailer")
+
+    # EVENTS
+    compared = []
+    index = 0
+    dropped = 0
+    for result in results:
+        tag = result.event.tag
+        if index >= len(observed):
+            if backpressure:
+                dropped += 1
+                continue
+            tally.check(False, f"event {tag}: missing from the output")
+            continue
+        words = observed[index]
+        header_tag = (words[0] >> 53) & 0xFF
+        if words[0] >> 61 != 1 or header_tag != tag:
+            later = [r.event.tag for r in results[results.index(result) + 1:]]
+            if backpressure and header_tag in later:
+                dropped += 1
+                continue
+            tally.check(False, f"event {tag}: observed {describe(words[0])}")
+            index += 1
+            continue
+        index += 1
+        expected = expected_words(result, words[-1], tally, backpressure)
+        same = words == expected
+        if not same:
+            print(f"FAIL event {tag}: {len(words)} words observed, {len(expected)} expected")
+            for n in range(max(len(words), len(expected))):
+                o = words[n] if n < len(words) else None
+                e = expected[n] if n < len(expected) else None
+                if o != e:
+                    print(f"  word {n}: observed {describe(o) if o is not None else '-'}")
+                    print(f"  word {n}: expected {describe(e) if e is not None else '-'}")
+                    break
+        tally.check(same, f"event {tag}: output words differ")
+        compared.append((result, words))
+    tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
+    if backpressure:
+        print(f"events dropped whole: {dropped}")
+
+    # COUNTERS
+    counters = read_counters(os.path.join(outdir, "counters.txt"))
+    expected = expected_counters_observed(model, compared, dropped)
+    if counters is None:
+        tally.check(False, "no counters.txt")
+    else:
+        for name, value in sorted(expected.items()):
+            if name in counters:
+                tally.check(counters[name] == value,
+                            f"counter {name}: observed {counters[name]}, expected {value}")
+            else:
+                tally.check(False, f"counter {name} missing")
+
+    # METRICS
+    metrics(stimulus, model, compared, counters, targets, tally, build)
+    print(f"{tally.passed} passed, {tally.failed} failed")
+    return 0 if tally.failed == 0 else 1
+
+
+def expected_counters_observed(model, compared, dropped):
+    from lst_model import expected_counters
+    counters = expected_counters(model)
+    out_full = sum(1 for _, words in compared if (words[-1] >> 26) & 1)
+    counters["TOT_DROPPED"] = dropped
+    if "TOT_TRUNCATED" in counters and (out_full or dropped):
+        del counters["TOT_TRUNCATED"]
+    if compared and (compared[-1][1][-1] >> 26) & 1 or dropped:
+        for name in ("EV_TRACKS", "EV_INFO"):
+            counters.pop(name, None)
+    return counters
+
+
+def inside_map(result, label):
+    """A track crosses all six layers with kept hits and its own triplet
+    satisfies a road of engine A or engine B."""
+    hits = []
+    for layer in range(6):
+        own = [hit for hit in result.event.hits[layer] if hit[3] == label]
+        if not own:
+            return False
+        hits.append(own[0])
+    for engine, layers in enumerate(lst_core.ENGINE_LAYERS):
+        if lst_core.covering_roads(result.tables, engine, hits[layers["seed"]][2],
+                                   hits[layers["x"]][2], hits[layers["y"]][2]):
+            return True
+    return False
+
+
+def metrics(stimulus, model, compared, counters, targets, tally, build):
+    truth = stimulus.get("truth")
+    events = model["events"]
+    tracks_total = 0
+    fakes = 0
+    found = 0
+    in_map = 0
+    above = 0
+    found_above = 0
+    within = 0
+    fitted = 0
+    truncated = 0
+    for result, words in compared:
+        t = lst_core.decode_trailer(words[-1])
+        if t["cut"] or t["cand_full"] or t["out_full"] or t["truncated"]:
+            truncated += 1
+        tracks = result.tracks_for(t["prefixes"] if result.processed else (0, 0))
+        tracks = tracks[:t["tracks"]]
+        tracks_total += len(tracks)
+        matched = set()
+        for track in tracks:
+            labels = [label for label in track["labels"] if label is not None and label >= 0]
+            if labels:
+                best = max(set(labels), key=labels.count)
+                if labels.count(best) >= 4:
+                    matched.add(best)
+                    continue
+            fakes += 1
+        if truth is not None and result.processed:
+            n = events.index(result.event)
+            for label, info in enumerate(truth[n]):
+                if info["crossing"] and inside_map(result, label):
+                    in_map += 1
+                    found += label in matched
+                if info["crossing"] and info["pt"] >= lst_gen.PT_MAP:
+                    above += 1
+                    found_above += label in matched
+        if build["fit"]:
+            fit_tables = result.tables["fit"]
+            for k in range(len(tracks)):
+                par, mask, ids = decode_track(words[1 + 3 * k:4 + 3 * k])
+                phi = {}
+                z = {}
+                for layer in range(6):
+                    if (mask >> layer) & 1:
+                        hit = result.event.hits[layer][ids[layer]]
+                        phi[layer], z[layer] = hit[0], hit[1]
+                try:
+                    ideal = lst_gen.double_fit(fit_tables, mask, phi, z)
+                except np.linalg.LinAlgError:
+                    continue
+                fitted += 1
+                within += all(abs(p - d) <= 1.0 for p, d in zip(par, ideal))
+
+    print(f"tracks {tracks_total}, fakes {fakes}"
+          + (f", fake rate {fakes / tracks_total:.4f}" if tracks_total else ""))
+    print(f"events with truncation or cut: {truncated}")
+    if in_map:
+        print(f"efficiency {found}/{in_map} = {found / in_map:.4f}")
+    if above:
+        print(f"tracks above {lst_gen.PT_MAP} GeV/c crossing all six layers: "
+              f"{found_above}/{above} = {found_above / above:.4f} reported")
+    if fitted:
+        print(f"fits within one LSB of the double-precision fit: {within}/{fitted} "
+              f"= {within / fitted:.5f}")
+    rates = []
+    if counters:
+        for suffix in "AB":
+            seeds = counters.get(f"TOT_SEEDS_{suffix}")
+            loop = counters.get(f"TOT_LOOP_{suffix}")
+            if seeds is not None and loop:
+                rates.append(seeds / loop)
+                print(f"engine {suffix}: {seeds} seed hits in {loop} loop cycles, "
+                      f"{seeds / loop:.4f} per cycle")
+
+    if "efficiency" in targets:
+        tally.check(in_map > 0 and found / in_map >= targets["efficiency"],
+                    f"efficiency below {targets['efficiency']}")
+    if "fit_within_lsb" in targets and build["fit"]:
+        tally.check(fitted > 0 and within / fitted >= targets["fit_within_lsb"],
+                    f"fit accuracy below {targets['fit_within_lsb']}")
+    if "loop_rate" in targets:
+        tally.check(len(rates) == 2 and min(rates) >= targets["loop_rate"],
+                    f"seed loop rate below {targets['loop_rate']}")
+    if targets.get("no_truncation"):
+        tally.check(truncated == 0, f"{truncated} events truncated or cut")

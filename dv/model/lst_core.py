@@ -1,0 +1,584 @@
+import numpy as np
+
+from lst_regs import LAYERS, MAP_ENTRIES
+
+BUILD_DEFAULT = {"fit": 1, "rz": 1, "dedup": 1, "bins": 512}
+BUILD_MINIMAL = {"fit": 0, "rz": 0, "dedup": 0, "bins": 512}
+
+HITS_MAX = 128
+CANDIDATES_MAX = 128
+
+# layers are 0-based here: engine A seeds on layer index 2 with 0 and 1
+ENGINE_LAYERS = (
+    {"seed": 2, "x": 0, "y": 1, "proj": (3, 4, 5)},
+    {"seed": 5, "x": 3, "y": 4, "proj": (0, 1, 2)},
+)
+
+WORD_HIT, WORD_HEADER, WORD_TRAILER, WORD_INVALID = 0, 1, 2, 3
+
+# Margin in cycles on the timing bounds that decide whether a cut is certain.
+SLACK = 16
+
+
+def sat(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return low if value < low else high if value > high else value
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# INPUT WORDS
+
+def hit_word(tag, phi, z):
+    return WORD_HIT << 62 | (tag & 0xFF) << 28 | (z & 0xFFF) << 16 | (phi & 0xFFFF)
+
+
+def header_word(tag):
+    return WORD_HEADER << 62 | (tag & 0xFF) << 28
+
+
+def trailer_word(tag):
+    return WORD_TRAILER << 62 | (tag & 0xFF) << 28
+
+
+def invalid_word(tag):
+    return WORD_INVALID << 62 | (tag & 0xFF) << 28
+
+
+# EVENT RECORD
+
+class Event:
+    def __init__(self, tag, cycle, version):
+        self.tag = tag
+        self.first_header = cycle
+        self.version = version            # index into the version list
+        self.layer_state = [None] * LAYERS  # None, "open", "trailer", "malformed"
+        self.malformed_layers = [0] * LAYERS
+        self.truncated = [0] * LAYERS
+        self.hits = [[] for _ in range(LAYERS)]    # (phi, z, bin, label)
+        self.window_drops = 0
+        self.owns = True
+        self.cut_cycle = None
+        self.fill_cycle = None
+
+    @property
+    def malformed(self):
+        return any(self.malformed_layers)
+
+    def close(self, layer, kind, cycle):
+        self.layer_state[layer] = kind
+        if kind == "malformed":
+            self.malformed_layers[layer] = 1
+        if self.owns and self.fill_cycle is None and all(
+                state in ("trailer", "malformed") for state in self.layer_state):
+            self.fill_cycle = cycle
+
+
+def ingest(words, versions, version_at, bins):
+    """Runs the framing, tag and binning rules over the time-ordered words.
+
+    words: (cycle, layer, word, label) sorted by cycle, then layer.
+    version_at(cycle): index of the version an event gets when its first
+    header is accepted in that cycle.
+    """
+    layer_open = [None] * LAYERS
+    layer_last = [None] * LAYERS
+    layer_rejected = [None] * LAYERS
+    buffers = [None, None]
+    events = []
+    stats = {"frame_drops": 0, "window_drops": 0, "uncertain_counters": False}
+
+    for cycle, layer, word, label in words:
+        kind = word >> 62
+        tag = (word >> 28) & 0xFF
+        event = layer_open[layer]
+
+        if kind == WORD_HEADER:
+            if event is not None:
+                event.close(layer, "malformed", cycle)
+                layer_open[layer] = None
+            last = layer_last[layer]
+            passes = (last is None or 1 <= (tag - last) % 256 <= 4
+                      or (layer_rejected[layer] is not None
+                          and tag == (layer_rejected[layer] + 1) % 256))
+            owner = buffers[tag % 2]
+            free = (owner is None or owner.tag == tag
+                    or 1 <= (tag - owner.tag) % 256 <= 127)
+            if passes and free:
+                layer_last[layer] = tag
+                layer_rejected[layer] = None
+                if owner is None or owner.tag != tag:
+                    if owner is not None:
+                        owner.owns = False
+                        owner.cut_cycle = cycle
+                    owner = Event(tag, cycle, version_at(cycle))
+                    buffers[tag % 2] = owner
+                    events.append(owner)
+                owner.layer_state[layer] = "open"
+                layer_open[layer] = owner
+            else:
+                layer_rejected[layer] = tag
+                stats["frame_drops"] += 1
+            continue
+
+        if event is None:
+            stats["frame_drops"] += 1
+            continue
+        if not event.owns:
+            # The buffer went to a newer event; what the block counts for
+            # these words is not specified.
+            stats["uncertain_counters"] = True
+        if kind == WORD_INVALID or tag != event.tag:
+            event.close(layer, "malformed", cycle)
+            layer_open[layer] = None
+            continue
+        if kind == WORD_TRAILER:
+            event.close(layer, "trailer", cycle)
+            layer_open[layer] = None
+            continue
+
+        ing = versions[event.version][1]["ing"][layer]
+        phi = word & 0xFFFF
+        z = signed(word >> 16, 12)
+        if not ing["phi_low"] <= phi <= ing["phi_high"]:
+            event.window_drops += 1
+            stats["window_drops"] += 1
+            continue
+        bin_ = (phi - ing["phi_low"]) >> ing["shift"]
+        if bin_ >= bins:
+            event.window_drops += 1
+            stats["window_drops"] += 1
+            continue
+        if len(event.hits[layer]) >= HITS_MAX:
+            event.truncated[layer] = 1
+            continue
+        event.hits[layer].append((phi, z, bin_, label))
+
+    return events, stats
+
+
+# SEEDING
+
+def road_table(eng):
+    """Positions of every road: (roads, 4) array, -1 where unused, and the
+    first used position of each road and layer."""
+    positions = np.full((2, 2 * MAP_ENTRIES, 4), -1, dtype=np.int64)
+    first = np.zeros((2, 2 * MAP_ENTRIES), dtype=np.int64)
+    enabled = np.zeros(2 * MAP_ENTRIES, dtype=bool)
+    for e, entry in enumerate(eng["map"]):
+        enabled[e] = bool(entry["pos"])
+        enabled[MAP_ENTRIES + e] = bool(entry["neg"])
+        for n, (start, mask) in enumerate(((entry["first_x"], entry["mask_x"]),
+                                           (entry["first_y"], entry["mask_y"]))):
+            used = [start + i for i in range(4) if (mask >> i) & 1]
+            if used:
+                first[n, e] = used[0]
+                first[n, MAP_ENTRIES + e] = 127 - used[0]
+            for i, p in enumerate(used):
+                if p <= 127:
+                    positions[n, e, i] = p
+                    positions[n, MAP_ENTRIES + e, i] = 127 - p
+            if not used:
+                enabled[e] = False
+                enabled[MAP_ENTRIES + e] = False
+    return positions, first, enabled
+
+
+def layer_arrays(hits):
+    if not hits:
+        empty = np.zeros(0, dtype=np.int64)
+        return empty, empty, empty
+    array = np.array([(h[0], h[1], h[2]) for h in hits], dtype=np.int64)
+    return array[:, 0], array[:, 1], array[:, 2]
+
+
+def predict(coef, par):
+    """Phi and z prediction of one layer for a parameter set."""
+    phi = ((coef["c_curv"] * par[0] + coef["c_phi0"] * par[1] + 2048) >> 12) + coef["off_phi"]
+    z = ((coef["c_z0"] * par[2] + coef["c_tanl"] * par[3] + 2048) >> 12) + coef["off_z"]
+    return phi, z
+
+
+def road_members(eng, positions, n, seed_bins, hit_bins, bins):
+    """members[s, r, h]: hit h (in read order) lies in a bin that road r
+    covers for seed hit s. Every hit is checked against every road."""
+    align = eng["align"][n]
+    base = ((seed_bins * align["ratio"] + 8192) >> 14) + align["offset"]
+    pos = positions[n][None, :, :]
+    bin_of = base[:, None, None] - pos if align["reverse"] else base[:, None, None] + pos
+    valid = (pos >= 0) & (bin_of >= 0) & (bin_of < bins)
+    bin_of = np.where(valid, bin_of, -1)
+    members = np.zeros((len(seed_bins), positions.shape[1], len(hit_bins)), dtype=bool)
+    for i in range(positions.shape[2]):
+        members |= bin_of[:, :, i, None] == hit_bins[None, None, :]
+    return members, base
+
+
+def covering_roads(tables, engine, seed_bin, x_bin, y_bin, bins=512):
+    """Roads of an engine whose bins hold the given X and Y bins for a seed
+    hit in seed_bin."""
+    eng = tables["eng"][engine]
+    positions, _, enabled = road_table(eng)
+    seed_bins = np.array([seed_bin], dtype=np.int64)
+    x, _ = road_members(eng, positions, 0, seed_bins, np.array([x_bin]), bins)
+    y, _ = road_members(eng, positions, 1, seed_bins, np.array([y_bin]), bins)
+    return np.flatnonzero(enabled & x[0, :, 0] & y[0, :, 0]).tolist()
+
+
+def run_engine(event, tables, engine, build):
+    """Every candidate of one engine in production order, with the fields the
+    track words and duplicate removal need."""
+    layers = ENGINE_LAYERS[engine]
+    eng = tables["eng"][engine]
+    bins = build["bins"]
+    hits = event.hits
+    positions, first, enabled = road_table(eng)
+    seed_layer, x_layer, y_layer = layers["seed"], layers["x"], layers["y"]
+    seed_bins = np.array([h[2] for h in hits[seed_layer]], dtype=np.int64)
+    stats = {"seeds": len(seed_bins), "noroad": 0, "halts": 0, "roads": 0,
+             "triplets": 0, "rz_drops": 0, "minhit_drops": 0, "chi_drops": 0,
+             "candidates": 0}
+    candidates = []
+    if len(seed_bins) == 0:
+        return candidates, stats
+
+    # X and Y hits in read order: ascending bin, newest first within a bin
+    members = []
+    orders = []
+    bases = []
+    for n, layer in enumerate((x_layer, y_layer)):
+        hit_bins = np.array([h[2] for h in hits[layer]], dtype=np.int64)
+        order = np.lexsort((-np.arange(len(hit_bins)), hit_bins)) if len(hit_bins) else \
+            np.zeros(0, dtype=np.int64)
+        member, base = road_members(eng, positions, n, seed_bins, hit_bins[order], bins)
+        members.append(member)
+        orders.append(order)
+        bases.append(base)
+    fired = enabled[None, :] & members[0].any(axis=2) & members[1].any(axis=2)
+    count = fired.sum(axis=1)
+    stats["noroad"] = int((count == 0).sum())
+    stats["halts"] = int(np.maximum(count - 1, 0).sum())
+    stats["roads"] = int(count.sum())
+
+    by_bin = []
+    for layer in range(LAYERS):
+        table = {}
+        for hit_id, hit in enumerate(hits[layer]):
+            table.setdefault(hit[2], []).append(hit_id)
+        by_bin.append(table)
+
+    for seed_id, road in zip(*np.nonzero(fired)):
+        seed_id, road = int(seed_id), int(road)
+        k_bins = []
+        for n in range(2):
+            p = int(first[n, road])
+            base = int(bases[n][seed_id])
+            reverse = eng["align"][n]["reverse"]
+            k_bins.append((base - p if reverse else base + p) & 0x1FF)
+        xs = orders[0][members[0][seed_id, road]]
+        ys = orders[1][members[1][seed_id, road]]
+        for x_id in xs:
+            for y_id in ys:
+                stats["triplets"] += 1
+                candidate = triplet_candidate(
+                    event, tables, engine, build, by_bin, seed_id, int(x_id),
+                    int(y_id), road, k_bins[0], int(seed_bins[seed_id]), k_bins[1], stats)
+                if candidate is not None:
+                    candidates.append(candidate)
+    stats["candidates"] = len(candidates)
+    return candidates, stats
+
+
+def triplet_candidate(event, tables, engine, build, by_bin, seed_id, x_id, y_id,
+                      road, ka, kb, kc, stats):
+    layers = ENGINE_LAYERS[engine]
+    eng = tables["eng"][engine]
+    hits = event.hits
+    ids = [None] * LAYERS
+    ids[layers["seed"]] = seed_id
+    ids[layers["x"]] = x_id
+    ids[layers["y"]] = y_id
+    phi = {}
+    z = {}
+    for layer in (layers["seed"], layers["x"], layers["y"]):
+        phi[layer], z[layer] = hits[layer][ids[layer]][0], hits[layer][ids[layer]][1]
+    zs, zx, zy = z[layers["seed"]], z[layers["x"]], z[layers["y"]]
+
+    # R-z filter
+    if build["rz"]:
+        if abs((zy - zs) * eng["rz_drx"] - (zx - zs) * eng["rz_dry"]) > eng["rz_tol"]:
+            stats["rz_drops"] += 1
+            return None
+
+    # seed parameters
+    values = ((phi[layers["seed"]], phi[layers["x"]], phi[layers["y"]]), (zs, zx, zy))
+    par = []
+    for j in range(4):
+        v = values[0] if j < 2 else values[1]
+        c = eng["seed_coef"][j]
+        par.append(sat((c[0] * v[0] + c[1] * v[1] + c[2] * v[2] + 2048) >> 12, 18))
+
+    # projection: smallest phi residual inside the windows, lower id on a tie
+    proj_mask = 0
+    for k, layer in enumerate(layers["proj"]):
+        coef = eng["proj"][k]
+        phi_pred, z_pred = predict(coef, par)
+        ing = tables["ing"][layer]
+        pb = (phi_pred - ing["phi_low"]) >> ing["shift"]
+        best = None
+        for bin_ in range(max(pb - coef["range"], 0), min(pb + coef["range"], build["bins"] - 1) + 1):
+            for hit_id in by_bin[layer].get(bin_, ()):
+                hit = hits[layer][hit_id]
+                dphi = abs(hit[0] - phi_pred)
+                if dphi <= coef["win_phi"] and abs(hit[1] - z_pred) <= coef["win_z"]:
+                    if best is None or (dphi, hit_id) < best:
+                        best = (dphi, hit_id)
+        if best is None:
+            continue
+        ids[layer] = best[1]
+        phi[layer], z[layer] = hits[layer][best[1]][0], hits[layer][best[1]][1]
+        proj_mask |= 1 << k
+
+    n_hits = sum(1 for i in ids if i is not None)
+    if n_hits < max(eng["min_hits"], 3):
+        stats["minhit_drops"] += 1
+        return None
+
+    # fit
+    fitted = list(par)
+    chi2 = 0
+    fit_set = None
+    if build["fit"]:
+        tanl = abs(par[3])
+        eta = sum(1 for thr in tables["eta_thr"] if tanl >= thr)
+        fit_set = 32 * engine + 8 * eta + proj_mask
+        residuals = fit_residuals(tables, ids, phi, z, par)
+        coef = tables["fit_coef_list"][fit_set]
+        for j in range(4):
+            total = sum(c * r for c, r in zip(coef[j], residuals))
+            fitted[j] = sat(par[j] + ((total + 2048) >> 12), 18)
+        after = fit_residuals(tables, ids, phi, z, fitted)
+        total = 0
+        for layer in range(LAYERS):
+            if ids[layer] is not None:
+                fit = tables["fit"][layer]
+                total += (fit["w_phi"] * after[2 * layer] ** 2
+                          + fit["w_z"] * after[2 * layer + 1] ** 2)
+        chi2 = min(total >> tables["chi_shift"], 0xFFFF)
+        if chi2 > tables["chi_cut"]:
+            stats["chi_drops"] += 1
+            return None
+
+    mask = sum(1 << layer for layer in range(LAYERS) if ids[layer] is not None)
+    labels = [hits[layer][ids[layer]][3] if ids[layer] is not None else None
+              for layer in range(LAYERS)]
+    return {
+        "engine": engine, "seed": seed_id, "road": road,
+        "ka": ka, "kb": kb & 0x1FF, "kc": kc,
+        "par": par, "fitted": fitted, "chi2": chi2,
+        "ids": ids, "mask": mask, "proj_mask": proj_mask, "fit_set": fit_set,
+        "phi": phi, "z": z, "labels": labels,
+    }
+
+
+def fit_residuals(tables, ids, phi, z, par):
+    residuals = [0] * 12
+    for layer in range(LAYERS):
+        if ids[layer] is None:
+            continue
+        phi_pred, z_pred = predict(tables["fit"][layer], par)
+        residuals[2 * layer] = sat(phi[layer] - phi_pred, 18)
+        residuals[2 * layer + 1] = sat(z[layer] - z_pred, 18)
+    return residuals
+
+
+# DUPLICATE REMOVAL AND OUTPUT
+
+def select_tracks(candidates, prefixes, dup_n, build):
+    """Kept candidates in output order for the given engine prefixes."""
+    ordered = [c for engine in (0, 1) for c in candidates[engine]
+               if c["seed"] < prefixes[engine]]
+    if not build["dedup"] or dup_n in (0, 7):
+        return ordered
+    rank = sorted(range(len(ordered)), key=lambda i: (ordered[i]["chi2"], i))
+    hit_sets = [{(layer, c["ids"][layer]) for layer in range(LAYERS)
+                 if c["ids"][layer] is not None} for c in ordered]
+    kept = []
+    keep = [False] * len(ordered)
+    for i in rank:
+        if all(len(hit_sets[i] & hit_sets[j]) < dup_n for j in kept):
+            kept.append(i)
+            keep[i] = True
+    return [c for i, c in enumerate(ordered) if keep[i]]
+
+
+def track_words(track):
+    par = track["fitted"]
+    word0 = (2 << 61 | track["engine"] << 60 | track["seed"] << 52 | track["road"] << 45
+             | track["ka"] << 36 | track["kb"] << 27 | track["kc"] << 18
+             | (par[0] & 0x3FFFF))
+    word1 = (3 << 61 | (par[1] & 0x3FFFF) << 43 | (par[2] & 0x3FFFF) << 25
+             | (par[3] & 0x3FFFF) << 7 | track["mask"] << 1)
+    ids = 0
+    for layer in range(LAYERS):
+        if track["ids"][layer] is not None:
+            ids |= track["ids"][layer] << (7 * layer)
+    word2 = 4 << 61 | track["chi2"] << 45 | ids
+    return [word0, word1, word2]
+
+
+def header_out(event, version, cut):
+    truncated = sum(t << i for i, t in enumerate(event.truncated))
+    malformed = sum(m << i for i, m in enumerate(event.malformed_layers))
+    return (1 << 61 | event.tag << 53 | version << 45 | int(event.malformed) << 44
+            | int(cut) << 43 | truncated << 37 | malformed << 31)
+
+
+def trailer_out(event, tracks, prefixes, cut, cand_full, out_full, entered):
+    return (7 << 61 | event.tag << 53 | tracks << 45 | prefixes[0] << 37
+            | prefixes[1] << 29 | int(cut) << 28 | int(cand_full) << 27
+            | int(out_full) << 26 | int(event.malformed) << 25
+            | int(any(event.truncated)) << 24 | entered << 16)
+
+
+def decode_trailer(word):
+    return {
+        "tag": (word >> 53) & 0xFF, "tracks": (word >> 45) & 0xFF,
+        "prefixes": ((word >> 37) & 0xFF, (word >> 29) & 0xFF),
+        "cut": (word >> 28) & 1, "cand_full": (word >> 27) & 1,
+        "out_full": (word >> 26) & 1, "malformed": (word >> 25) & 1,
+        "truncated": (word >> 24) & 1, "entered": (word >> 16) & 0xFF,
+    }
+
+
+# EVENT SEQUENCE
+
+class EventResult:
+    """Expected outcome of one event.
+
+    certain: the model predicts the output exactly. Otherwise the trailer
+    decides the prefixes and flags, and check() recomputes the tracks."""
+
+    def __init__(self, event, version_number, tables):
+        self.event = event
+        self.version = version_number
+        self.tables = tables
+        self.processed = False
+        self.candidates = ([], [])
+        self.engine_stats = (None, None)
+        self.full_prefixes = (0, 0)
+        self.cut = False
+        self.cut_uncertain = False
+        self.cand_full = False
+        self.cand_full_uncertain = False
+        self.prefixes = (0, 0)
+        self.entered = 0
+        self.tracks = []
+
+    @property
+    def certain(self):
+        return not (self.cut_uncertain or self.cand_full_uncertain)
+
+    def words(self, prefixes=None, cut=None, cand_full=None, entered=None,
+              out_full=False, tracks_written=None, build=None):
+        """Output words for the given trailer view (defaults: the model's)."""
+        prefixes = self.prefixes if prefixes is None else prefixes
+        cut = self.cut if cut is None else cut
+        cand_full = self.cand_full if cand_full is None else cand_full
+        entered = self.entered if entered is None else entered
+        tracks = self.tracks_for(prefixes, build)
+        if tracks_written is not None:
+            tracks = tracks[:tracks_written]
+        words = [header_out(self.event, self.version, cut)]
+        for track in tracks:
+            words += track_words(track)
+        words.append(trailer_out(self.event, len(tracks), prefixes, cut,
+                                 cand_full, out_full, entered))
+        return words
+
+    def tracks_for(self, prefixes, build=None):
+        if tuple(prefixes) == tuple(self.prefixes):
+            return self.tracks
+        return select_tracks(self.candidates, prefixes, self.tables["dup_n"],
+                             build or self.build)
+
+
+def process_events(events, versions, build, proc_bound=None):
+    """Expected outcome of every event in output order, with the timing
+    bounds that decide which cuts are certain."""
+    results = []
+    finish_hi = []
+    emit_hi = []
+    for index, event in enumerate(events):
+        version_number, tables = versions[event.version]
+        result = EventResult(event, version_number, tables)
+        results.append(result)
+        if event.fill_cycle is None and event.cut_cycle is None:
+            # never filled and never cut: this and every later event wait
+            result.stalled = True
+            break
+        result.stalled = False
+
+        before_start = event.cut_cycle is not None and (
+            event.fill_cycle is None or event.cut_cycle <= event.fill_cycle)
+        work = 0
+        if not event.malformed and not before_start:
+            result.processed = True
+            runs = [run_engine(event, tables, engine, build) for engine in (0, 1)]
+            result.candidates = (runs[0][0], runs[1][0])
+            result.engine_stats = (runs[0][1], runs[1][1])
+            result.full_prefixes = (runs[0][1]["seeds"], runs[1][1]["seeds"])
+            for _, st in runs:
+                work = max(work, st["seeds"] + st["roads"] + st["triplets"]
+                           + 4 * st["candidates"])
+
+        # Upper bounds: processing starts when the event is filled and its
+        # predecessors allow, and takes at most proc_bound cycles. A cut is
+        # certain only before the fill, absent only after the bound.
+        ready = event.cut_cycle if before_start else event.fill_cycle
+        start = max([ready] + finish_hi[index - 1:index]
+                    + emit_hi[max(index - 2, 0):max(index - 1, 0)])
+        if result.processed:
+            length = proc_bound if proc_bound is not None else 100 + 4 * work
+        else:
+            length = 0
+        finish = start + length
+        if event.cut_cycle is not None and not before_start:
+            if event.cut_cycle < finish + SLACK:
+                result.cut_uncertain = True
+                finish = min(finish, event.cut_cycle)
+        emit = max([finish] + emit_hi[index - 1:index]) + SLACK + 2 * (
+            len(result.candidates[0]) + len(result.candidates[1]))
+        finish_hi.append(finish)
+        emit_hi.append(emit)
+        result.emit_hi = emit
+        result.finish_hi = finish
+
+        result.cut = before_start or result.cut_uncertain
+        if result.processed:
+            ok = [len(c) for c in result.candidates]
+            prefixes = list(result.full_prefixes)
+            if sum(ok) > CANDIDATES_MAX:
+                if ok[0] == 0 or ok[1] == 0:
+                    engine = 0 if ok[0] else 1
+                    overflow = result.candidates[engine][CANDIDATES_MAX]
+                    prefixes[engine] = overflow["seed"]
+                    result.cand_full = True
+                    result.entered = CANDIDATES_MAX
+                else:
+                    result.cand_full_uncertain = True
+                    result.cand_full = True
+                    result.entered = CANDIDATES_MAX
+            else:
+                result.entered = sum(ok)
+            result.prefixes = tuple(prefixes)
+            result.tracks = select_tracks(result.candidates, result.prefixes,
+                                          tables["dup_n"], build)
+        else:
+            result.prefixes = (0, 0)
+            result.tracks = []
+    return results

@@ -1,0 +1,294 @@
+#!/usr/bin/env python3
+
+import argparse
+import hashlib
+import json
+import os
+import pickle
+import sys
+
+# keep the source folder free of byte code
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lst_core  # noqa: E402
+import lst_regs  # noqa: E402
+from lst_core import BUILD_DEFAULT, BUILD_MINIMAL  # noqa: E402
+
+# Cycles around a mid-stream commit in which no first header may fall,
+# because the APB access phase is one or two cycles after the op's cycle.
+COMMIT_GUARD = 4
+
+
+class Uncertain(Exception):
+    pass
+
+
+# REGISTER OPERATIONS
+
+def run_ops(ops, build, events=None, results=None):
+    """Expected response of every op and the version list.
+
+    ops: dicts with cycle (None before the stream), op ("W" or "R"), addr,
+    data. Returns (lines, versions, bind_cycles): bind_cycles[v] is the
+    cycle after which first headers get version v.
+    """
+    regs = lst_regs.RegisterModel(build)
+    bind_cycles = [-1]
+    lines = []
+    pending = None      # (bound event index or None, commit cycle)
+
+    def protected_at(cycle):
+        nonlocal pending
+        if pending is None:
+            return False
+        bound, _ = pending
+        if bound is None or cycle < events[bound].first_header:
+            return True
+        if cycle > results[bound].emit_hi + lst_core.SLACK:
+            pending = None
+            regs.pending = regs.protected = False
+            return False
+        raise Uncertain(f"op at cycle {cycle} meets the switch of the bound event")
+
+    for op in ops:
+        cycle = op.get("cycle")
+        addr = op["addr"]
+        prefix = "" if cycle is None else f"@{cycle} "
+        if cycle is not None:
+            if events is None:
+                raise Uncertain("mid-stream op without an event timeline")
+            regs.counters_zero = False
+            protected_at(cycle)
+        if op["op"] == "R":
+            if addr == lst_regs.STATUS and pending is not None:
+                raise Uncertain("STATUS read while a commit is pending")
+            err, data = regs.read(addr)
+            if err:
+                lines.append(f"{prefix}RE {addr:04X}")
+            elif data is None:
+                raise ValueError(f"read of 0x{addr:04X} has no modelled value")
+            else:
+                lines.append(f"{prefix}R {addr:04X} {data:08X}")
+            continue
+
+        data = op["data"] & 0xFFFFFFFF
+        commit = addr == lst_regs.COMMIT and data & 1 and not regs.protected
+        err = regs.write(addr, data)
+        lines.append(f"{prefix}{'WE' if err else 'W'} {addr:04X} {data:08X}")
+        if not commit:
+            continue
+        if cycle is None:
+            bind_cycles.append(-1)
+            continue
+        bind = cycle + 1
+        for event in events:
+            if abs(event.first_header - bind) <= COMMIT_GUARD:
+                raise Uncertain(f"commit at cycle {cycle} meets a first header")
+        bind_cycles.append(bind)
+        in_flight = [i for i, event in enumerate(events) if event.first_header < bind]
+        if in_flight and results[in_flight[-1]].emit_hi + lst_core.SLACK >= cycle:
+            later = [i for i, event in enumerate(events) if event.first_header > bind]
+            pending = (later[0] if later else None, cycle)
+            regs.pending = regs.protected = True
+        elif in_flight and events[in_flight[-1]].first_header >= cycle - 2 * lst_core.SLACK:
+            raise Uncertain(f"commit at cycle {cycle} may meet an event in flight")
+    return lines, regs.versions, bind_cycles
+
+
+def version_lookup(bind_cycles):
+    def version_at(cycle):
+        index = 0
+        for v, bind in enumerate(bind_cycles):
+            if bind < cycle:
+                index = v
+        return index
+    return version_at
+
+
+# MODEL RUN
+
+def run_model(stimulus, build):
+    """Runs every step of the model over one stimulus."""
+    ops = stimulus["ops"]
+    words = sorted(stimulus["hits"], key=lambda w: (w[0], w[1]))
+    proc_bound = stimulus.get("proc_bound")
+    pre = [op for op in ops if op.get("cycle") is None]
+    mid = sorted([op for op in ops if op.get("cycle") is not None],
+                 key=lambda op: op["cycle"])
+
+    # The framing does not depend on the tables, so a first pass under the
+    # pre-stream tables gives the event times that the mid-stream ops need.
+    lines, versions, bind_cycles = run_ops(pre, build)
+    if mid:
+        events, _ = lst_core.ingest(words, versions, version_lookup(bind_cycles),
+                                    build["bins"])
+        results = lst_core.process_events(events, versions, build, proc_bound)
+        lines, versions, bind_cycles = run_ops(pre + mid, build, events, results)
+
+    events, ingest_stats = lst_core.ingest(words, versions, version_lookup(bind_cycles),
+                                           build["bins"])
+    results = lst_core.process_events(events, versions, build, proc_bound)
+    for result in results:
+        result.build = build
+    return {"reg_lines": lines, "versions": versions, "events": events,
+            "results": results, "ingest": ingest_stats}
+
+
+def expected_lines(results):
+    """Every word of an event whose trailer decides its outcome carries a ?
+    mark, from its header to its trailer. Its track count can differ from
+    the lines shown, so a scoreboard skips such an event up to the observed
+    tlast and leaves it to check mode."""
+    lines = []
+    for result in results:
+        if result.stalled:
+            break
+        words = result.words(build=result.build)
+        mark = "" if result.certain else "? "
+        lines += [f"{mark}{word:016X}" for word in words]
+    return lines
+
+
+def expected_counters(model):
+    """Counter values the run must end with; None where the model cannot
+    tell them."""
+    results = [r for r in model["results"] if not r.stalled]
+    stats = model["ingest"]
+    certain = all(r.certain for r in results)
+    counters = {
+        "TOT_EVENTS": len(results),
+        "TOT_MALFORMED": sum(1 for r in results if r.event.malformed),
+        "TOT_DROPPED": 0,
+        "TOT_WINDOW_DROPS": stats["window_drops"],
+        "TOT_FRAME_DROPS": stats["frame_drops"],
+    }
+    if certain:
+        counters["TOT_CUT"] = sum(1 for r in results if r.cut)
+    no_cut = certain and not any(r.cut for r in results)
+    if no_cut:
+        counters["TOT_TRUNCATED"] = sum(
+            1 for r in results if r.cand_full or any(r.event.truncated))
+    if no_cut and not any(r.cand_full for r in results):
+        for name, key in (("TOT_CHI_DROPS", "chi_drops"),
+                          ("TOT_MINHIT_DROPS", "minhit_drops")):
+            counters[name] = sum(r.engine_stats[e][key] for r in results
+                                 if r.processed for e in (0, 1))
+        for e, name in enumerate(("TOT_SEEDS_A", "TOT_SEEDS_B")):
+            counters[name] = sum(r.engine_stats[e]["seeds"] for r in results
+                                 if r.processed)
+    if stats["uncertain_counters"]:
+        for name in ("TOT_WINDOW_DROPS", "TOT_FRAME_DROPS"):
+            counters.pop(name, None)
+
+    last = results[-1] if results else None
+    if last is not None and last.certain and last.processed:
+        event = last.event
+        for layer in range(6):
+            counters[f"EV_HITS{layer + 1}"] = len(event.hits[layer])
+        for e, suffix in enumerate("AB"):
+            st = last.engine_stats[e]
+            counters[f"EV_SEEDS_{suffix}"] = st["seeds"]
+            counters[f"EV_HALTS_{suffix}"] = st["halts"]
+            counters[f"EV_NOROAD_{suffix}"] = st["noroad"]
+        counters["EV_CANDS"] = last.entered
+        counters["EV_TRACKS"] = len(last.tracks)
+        counters["EV_PREFIX"] = last.prefixes[0] | last.prefixes[1] << 8
+        counters["EV_INFO"] = (event.tag | last.version << 8 | int(event.malformed) << 16
+                               | int(last.cut) << 17 | int(last.cand_full) << 18
+                               | int(any(event.truncated)) << 20)
+    return counters
+
+
+# FILES
+
+def write_lines(path, lines):
+    with open(path, "w") as f:
+        for line in lines:
+            f.write(line + "\n")
+
+
+def load_case(path):
+    import lst_cases
+    with open(path) as f:
+        case = json.load(f)
+    return case, lst_cases.build_case(case, os.path.dirname(os.path.abspath(path)))
+
+
+def cache_key(case_path, build):
+    """Hash of the case, the build and the model sources."""
+    digest = hashlib.sha256()
+    with open(case_path, "rb") as f:
+        digest.update(f.read())
+    digest.update(json.dumps(build, sort_keys=True).encode())
+    here = os.path.dirname(os.path.abspath(__file__))
+    for name in sorted(os.listdir(here)):
+        if name.endswith(".py") and not name.startswith("test_"):
+            with open(os.path.join(here, name), "rb") as f:
+                digest.update(f.read())
+    return digest.hexdigest()
+
+
+def modelled(case_path, outdir, build):
+    """The model run of a case, from the cache that gen left in outdir when
+    it is still valid."""
+    key = cache_key(case_path, build)
+    path = os.path.join(outdir, "model.pkl")
+    if os.path.exists(path):
+        with open(path, "rb") as f:
+            cached = pickle.load(f)
+        if cached.get("key") == key:
+            return cached["case"], cached["stimulus"], cached["model"]
+    case, stimulus = load_case(case_path)
+    return case, stimulus, run_model(stimulus, build)
+
+
+def gen(case_path, outdir, build):
+    case, stimulus = load_case(case_path)
+    model = run_model(stimulus, build)
+    os.makedirs(outdir, exist_ok=True)
+    write_lines(os.path.join(outdir, "regs.txt"), model["reg_lines"])
+    write_lines(os.path.join(outdir, "hits.txt"),
+                [f"{cycle} {layer + 1} {word:016X}"
+                 for cycle, layer, word, _ in sorted(stimulus["hits"],
+                                                     key=lambda w: (w[0], w[1]))])
+    write_lines(os.path.join(outdir, "expect.txt"), expected_lines(model["results"]))
+    last_cycle = max([w[0] for w in stimulus["hits"]] + [0])
+    mid_cycles = [op["cycle"] for op in stimulus["ops"] if op.get("cycle") is not None]
+    last_cycle = max([last_cycle] + mid_cycles)
+    tb = {"ready_pct": 100, "seed": 1, "drain_cycles": 20000}
+    tb.update(case.get("tb", {}))
+    tb.setdefault("max_cycles", last_cycle + len(model["reg_lines"]) * 4
+                  + tb["drain_cycles"] + 10000)
+    write_lines(os.path.join(outdir, "tb.txt"), [f"+{k}={v}" for k, v in tb.items()])
+    with open(os.path.join(outdir, "model.pkl"), "wb") as f:
+        pickle.dump({"key": cache_key(case_path, build), "case": case,
+                     "stimulus": stimulus, "model": model}, f)
+    uncertain = sum(1 for r in model["results"] if not r.certain)
+    print(f"{case.get('name', case_path)}: {len(model['results'])} events, "
+          f"{sum(len(r.tracks) for r in model['results'])} tracks, "
+          f"{uncertain} events decided by their trailer")
+    return model, stimulus
+
+
+def parse_build(name):
+    return dict(BUILD_MINIMAL if name == "minimal" else BUILD_DEFAULT)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=("gen", "check"))
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    parser.add_argument("--build", default="default", choices=("default", "minimal"))
+    args = parser.parse_args(argv)
+    build = parse_build(args.build)
+    if args.mode == "gen":
+        gen(args.case, args.outdir, build)
+        return 0
+    import lst_check
+    return lst_check.check(args.case, args.outdir, build)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

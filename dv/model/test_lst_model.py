@@ -1,0 +1,370 @@
+import contextlib
+import io
+import json
+import os
+import shutil
+import sys
+import tempfile
+import unittest
+
+import numpy as np
+
+# keep the source folder free of byte code
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lst_cases  # noqa: E402
+import lst_check  # noqa: E402
+import lst_core  # noqa: E402
+import lst_gen  # noqa: E402
+import lst_model  # noqa: E402
+import lst_regs  # noqa: E402
+from lst_core import header_word, hit_word, trailer_word  # noqa: E402
+
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+NO_FILTERS = {"fit": 0, "rz": 0, "dedup": 0, "bins": 512}
+
+
+def event_from(layers, tables, build=lst_core.BUILD_DEFAULT):
+    words = lst_cases.layer_event(1, [[(p, z) for p, z in hits] for hits in layers], 0)
+    versions = [(1, tables)]
+    events, _ = lst_core.ingest(sorted(words, key=lambda w: (w[0], w[1])), versions,
+                                lambda cycle: 0, build["bins"])
+    return events[0]
+
+
+def naive_triplets(event, tables, engine, bins=512):
+    """Scalar brute force: every seed hit, every road, every X hit and
+    every Y hit, with the road's bins computed from its positions."""
+    layers = lst_core.ENGINE_LAYERS[engine]
+    eng = tables["eng"][engine]
+    hits = event.hits
+    found = []
+    for seed_id, seed in enumerate(hits[layers["seed"]]):
+        bs = seed[2]
+        for road in range(128):
+            entry = eng["map"][road % 64]
+            negative = road >= 64
+            if not (entry["neg"] if negative else entry["pos"]):
+                continue
+            covered = []
+            first_bins = []
+            for n, name in enumerate(("x", "y")):
+                align = eng["align"][n]
+                base = ((bs * align["ratio"] + 8192) >> 14) + align["offset"]
+                covered_bins = set()
+                first_bin = None
+                for i in range(4):
+                    if not (entry["mask_" + name] >> i) & 1:
+                        continue
+                    position = entry["first_" + name] + i
+                    if negative:
+                        position = 127 - position
+                    bin_ = base - position if align["reverse"] else base + position
+                    if first_bin is None:
+                        first_bin = bin_ & 0x1FF
+                    if 0 <= entry["first_" + name] + i <= 127 and 0 <= bin_ < bins:
+                        covered_bins.add(bin_)
+                covered.append(covered_bins)
+                first_bins.append(first_bin)
+            x_hits = sorted((h[2], -i, i) for i, h in enumerate(hits[layers["x"]]))
+            y_hits = sorted((h[2], -i, i) for i, h in enumerate(hits[layers["y"]]))
+            for xb, _, x_id in x_hits:
+                for yb, _, y_id in y_hits:
+                    if xb in covered[0] and yb in covered[1]:
+                        found.append((seed_id, road, x_id, y_id, first_bins[0], bs, first_bins[1]))
+    return found
+
+
+class TripletSearch(unittest.TestCase):
+    def test_documents_example(self):
+        tables = lst_cases.straight_tables()
+        event = event_from([[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []],
+                           tables)
+        candidates, stats = lst_core.run_engine(event, tables, 0, lst_core.BUILD_DEFAULT)
+        found = [(c["ka"], c["kb"], c["kc"], c["ids"][0]) for c in candidates]
+        self.assertEqual(found, [(27, 30, 3, 0), (5, 8, 3, 1)])
+        self.assertEqual(stats["noroad"], 0)
+
+    def test_against_scalar_search(self):
+        rng = np.random.default_rng(21)
+        for trial in range(12):
+            tables = lst_cases.flat_tables()
+            for engine in range(2):
+                eng = tables["eng"][engine]
+                eng["align"] = [{"ratio": int(rng.integers(0, 1 << 16)),
+                                 "offset": int(rng.integers(-300, 300)),
+                                 "reverse": int(rng.integers(0, 2))} for _ in range(2)]
+                for e in range(64):
+                    eng["map"][e] = {"first_x": int(rng.integers(0, 128)),
+                                     "mask_x": int(rng.integers(0, 16)),
+                                     "first_y": int(rng.integers(0, 128)),
+                                     "mask_y": int(rng.integers(0, 16)),
+                                     "neg": int(rng.integers(0, 2)),
+                                     "pos": int(rng.integers(0, 2))}
+            layers = []
+            for layer in range(6):
+                n = int(rng.integers(0, 40))
+                centre = int(rng.integers(0, 512))
+                layers.append([(int(np.clip(centre + rng.integers(-60, 60), 0, 511)), 0)
+                               for _ in range(n)])
+            event = event_from(layers, tables, NO_FILTERS)
+            for engine in range(2):
+                candidates, _ = lst_core.run_engine(event, tables, engine, NO_FILTERS)
+                layers_e = lst_core.ENGINE_LAYERS[engine]
+                got = [(c["seed"], c["road"], c["ids"][layers_e["x"]], c["ids"][layers_e["y"]],
+                        c["ka"], c["kb"], c["kc"]) for c in candidates]
+                self.assertEqual(got, naive_triplets(event, tables, engine), f"trial {trial}")
+
+    def test_positions_past_127_and_bins_outside(self):
+        tables = lst_cases.flat_tables()
+        eng = tables["eng"][0]
+        eng["align"] = [{"ratio": 16384, "offset": -64, "reverse": 0},
+                        {"ratio": 16384, "offset": 0, "reverse": 0}]
+        # positions 126..129: only 126 and 127 exist
+        eng["map"][0] = {"first_x": 126, "mask_x": 0xF, "first_y": 0, "mask_y": 1,
+                         "neg": 0, "pos": 1}
+        # first X position at bin -3, second at bin 0: KA is -3 in 9 bits
+        eng["map"][1] = {"first_x": 61, "mask_x": 0b1001, "first_y": 0, "mask_y": 1,
+                         "neg": 0, "pos": 1}
+        event = event_from([[(62, 0), (63, 0), (0, 0)], [(0, 0)], [(0, 0)], [], [], []],
+                           tables, NO_FILTERS)
+        candidates, _ = lst_core.run_engine(event, tables, 0, NO_FILTERS)
+        self.assertEqual([(c["road"], c["ids"][0], c["ka"]) for c in candidates],
+                         [(0, 0, 62), (0, 1, 62), (1, 2, 509)])
+
+
+class Arithmetic(unittest.TestCase):
+    def test_rounding_and_saturation(self):
+        coef = {"c_curv": 4096, "c_phi0": 0, "off_phi": 0, "c_z0": 2048, "c_tanl": 0, "off_z": 0}
+        self.assertEqual(lst_core.predict(coef, [5, 0, 3, 0]), (5, 2))     # 1.5 rounds up
+        self.assertEqual(lst_core.predict(coef, [5, 0, -3, 0]), (5, -1))   # -1.5 rounds up
+        self.assertEqual(lst_core.sat(1 << 20, 18), 131071)
+        self.assertEqual(lst_core.sat(-(1 << 20), 18), -131072)
+
+    def test_seed_parameters_and_rz(self):
+        tables = lst_cases.straight_tables()
+        eng = tables["eng"][0]
+        eng["rz_drx"], eng["rz_dry"], eng["rz_tol"] = 3, -2, 10
+        build = dict(lst_core.BUILD_DEFAULT)
+        # zs 5, zx 1, zy 4: |(4-5)*3 - (1-5)*(-2)| = 11 fails, zy 6 gives 5
+        for zy, expect in ((4, 0), (6, 1)):
+            event = event_from([[(20, 1)], [(5, zy)], [(25, 5)], [], [], []], tables)
+            candidates, _ = lst_core.run_engine(event, tables, 0, build)
+            self.assertEqual(len(candidates), expect)
+        c = candidates[0]
+        self.assertEqual(c["par"], [20 + 5 - 25, 20, 5, 6 - 1])
+
+    def test_fit_accuracy_on_clean_tracks(self):
+        tables, info = lst_cases._curved(7, lst_gen.PT_MAP)
+        geo = info["geometry"]
+        rng = np.random.default_rng(5)
+        tracks = lst_gen.make_tracks(rng, geo, 3000, pt_low=2.0)
+        phi, z = lst_gen.track_hits(geo, tracks)
+        eng = tables["eng"][0]
+        within = 0
+        for t in range(3000):
+            par = lst_gen.seed_parameters(eng, phi[2, t], phi[0, t], phi[1, t],
+                                          z[2, t], z[0, t], z[1, t])
+            eta = sum(1 for thr in tables["eta_thr"] if abs(par[3]) >= thr)
+            coef = tables["fit_coef"][8 * eta + 7]
+            ids = list(range(6))
+            hit_phi = {layer: int(phi[layer, t]) for layer in range(6)}
+            hit_z = {layer: int(z[layer, t]) for layer in range(6)}
+            r = lst_core.fit_residuals(tables, ids, hit_phi, hit_z, par)
+            fitted = [lst_core.sat(par[j] + ((sum(int(coef[j][i]) * r[i] for i in range(12))
+                                              + 2048) >> 12), 18) for j in range(4)]
+            ideal = lst_gen.double_fit(tables["fit"], 0x3F, hit_phi, hit_z)
+            within += all(abs(f - d) <= 1 for f, d in zip(fitted, ideal))
+        self.assertGreaterEqual(within / 3000, 0.999)
+
+
+class Ingest(unittest.TestCase):
+    def run_words(self, words, tables=None):
+        tables = tables or lst_cases.straight_tables()
+        return lst_core.ingest(words, [(1, tables)], lambda cycle: 0, 512)
+
+    def test_tag_check_and_resynchronization(self):
+        words = []
+        t = 0
+        for tag in (10, 75, 12, 200, 201):
+            for layer in range(6):
+                words.append((t, layer, header_word(tag), None))
+                words.append((t + 1, layer, trailer_word(tag), None))
+            t += 10
+        events, stats = self.run_words(words)
+        # 75 is 65 ahead and 200 is 188 ahead: both rejected, 201 follows 200
+        self.assertEqual([e.tag for e in events], [10, 12, 201])
+        self.assertEqual(stats["frame_drops"], 2 * 6 * 2)
+
+    def test_truncation_and_window(self):
+        hits = [(5, 0)] * 129 + [(600, 0)]
+        words = lst_cases.layer_event(3, [hits, [], [], [], [], []], 0)
+        events, stats = self.run_words(words)
+        self.assertEqual(len(events[0].hits[0]), 128)
+        self.assertEqual(events[0].truncated, [1, 0, 0, 0, 0, 0])
+        self.assertEqual(stats["window_drops"], 1)
+
+    def test_malformed_and_cut_before_start(self):
+        words = lst_cases.layer_event(1, [[(5, 0)]] * 6, 0)
+        words = [w if not (w[1] == 1 and w[2] >> 62 == 0) else (w[0], 1, hit_word(2, 5, 0), None)
+                 for w in words]
+        # tag 3 arrives on layer 1 while tag 1 still misses layer 6's trailer
+        late = lst_cases.layer_event(3, [[]] * 6, 100)
+        words = [w for w in words if not (w[1] == 5 and w[2] >> 62 == 2)] + late
+        words.append((200, 5, trailer_word(1), None))
+        events, _ = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertTrue(events[0].malformed)
+        # the header of 3 on layer 6 closes the open event 1 as malformed
+        self.assertEqual(events[0].malformed_layers, [0, 1, 0, 0, 0, 1])
+        self.assertIsNone(events[0].fill_cycle)
+        self.assertEqual(events[0].cut_cycle, 100)
+
+
+class DuplicateRemoval(unittest.TestCase):
+    def candidate(self, engine, seed, chi2, hits):
+        ids = [None] * 6
+        for layer, hit_id in hits:
+            ids[layer] = hit_id
+        return {"engine": engine, "seed": seed, "chi2": chi2, "ids": ids}
+
+    def test_only_kept_candidates_discard(self):
+        # P and Q share nothing; M takes three hits from each
+        p = self.candidate(0, 0, 2, [(0, 1), (1, 1), (2, 1), (3, 1), (4, 1), (5, 1)])
+        m = self.candidate(0, 1, 5, [(0, 1), (1, 1), (2, 1), (3, 2), (4, 2), (5, 2)])
+        q = self.candidate(0, 2, 6, [(0, 2), (1, 2), (2, 2), (3, 2), (4, 2), (5, 2)])
+        kept = lst_core.select_tracks(([p, m, q], []), (3, 0), 3, lst_core.BUILD_DEFAULT)
+        self.assertEqual(kept, [p, q])
+
+    def test_tie_and_order_and_prefix(self):
+        a = self.candidate(1, 0, 4, [(0, 1), (1, 1), (2, 1)])
+        b = self.candidate(0, 5, 4, [(0, 1), (1, 1), (2, 1)])
+        c = self.candidate(0, 7, 1, [(0, 3), (1, 3), (2, 3)])
+        # equal chi-square: engine A comes first in output order and wins
+        kept = lst_core.select_tracks(([b, c], [a]), (8, 1), 3, lst_core.BUILD_DEFAULT)
+        self.assertEqual(kept, [b, c])
+        kept = lst_core.select_tracks(([b, c], [a]), (6, 1), 3, lst_core.BUILD_DEFAULT)
+        self.assertEqual(kept, [b])
+        kept = lst_core.select_tracks(([b, c], [a]), (8, 1), 7, lst_core.BUILD_DEFAULT)
+        self.assertEqual(kept, [b, c, a])
+
+
+class Registers(unittest.TestCase):
+    def test_round_trip(self):
+        tables, _ = lst_cases._curved(7, lst_gen.PT_MAP)
+        regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
+        for op in lst_gen.program_ops(tables, None, check_reads=False):
+            self.assertEqual(regs.write(op["addr"], op["data"]) if op["op"] == "W" else 0, 0)
+        decoded = regs.tables()
+        for key in ("ing", "fit", "eng", "chi_shift", "chi_cut", "eta_thr", "dup_n"):
+            self.assertEqual(decoded[key], {k: v for k, v in tables.items()}[key], key)
+        self.assertTrue((decoded["fit_coef"] == tables["fit_coef"]).all())
+        self.assertEqual(regs.status_value(), 1 << 8 | 1 << 3)
+
+    def test_protection_and_refusals(self):
+        regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
+        self.assertEqual(regs.write(lst_regs.ID, 0), 1)
+        self.assertEqual(regs.write(0x0020, 0), 1)
+        self.assertEqual(regs.write(lst_regs.DUP_N, 0xFF, strobe=0x7), 1)
+        self.assertEqual(regs.write(lst_regs.DUP_N, 0xFF), 0)
+        self.assertEqual(regs.read(lst_regs.DUP_N), (0, 7))
+        regs.protected = True
+        self.assertEqual(regs.write(lst_regs.DUP_N, 1), 1)
+        self.assertEqual(regs.write(lst_regs.COMMIT, 1), 1)
+        self.assertEqual(regs.write(lst_regs.SCRATCH, 1), 0)
+
+
+class CheckMode(unittest.TestCase):
+    def setUp(self):
+        self.dir = tempfile.mkdtemp(prefix="lst_model_")
+
+    def tearDown(self):
+        shutil.rmtree(self.dir)
+
+    def gen(self, name):
+        out = os.path.join(self.dir, name)
+        with contextlib.redirect_stdout(io.StringIO()):
+            model, stimulus = lst_model.gen(os.path.join(CASES, name + ".json"), out,
+                                            lst_core.BUILD_DEFAULT)
+        return out, model
+
+    def write_observed(self, out, words, model):
+        with open(os.path.join(out, "observed.txt"), "w") as f:
+            for word in words:
+                f.write(f"{word:016X}\n")
+        counters = lst_model.expected_counters(model)
+        counters.setdefault("TOT_LOOP_A", 1)
+        counters.setdefault("TOT_LOOP_B", 1)
+        with open(os.path.join(out, "counters.txt"), "w") as f:
+            for name, value in counters.items():
+                f.write(f"{name} {value:x}\n")
+
+    def run_check(self, name, out):
+        stdout = io.StringIO()
+        with contextlib.redirect_stdout(stdout):
+            code = lst_check.check(os.path.join(CASES, name + ".json"), out,
+                                   lst_core.BUILD_DEFAULT)
+        return code, stdout.getvalue()
+
+    def test_exact_match_and_mismatch(self):
+        out, model = self.gen("straight_example")
+        with open(os.path.join(out, "expect.txt")) as f:
+            words = [int(line.split()[-1], 16) for line in f]
+        self.write_observed(out, words, model)
+        code, text = self.run_check("straight_example", out)
+        self.assertEqual(code, 0, text)
+        self.assertRegex(text.splitlines()[-1], r"^[1-9]\d* passed, 0 failed$")
+        words[3] ^= 1 << 40
+        self.write_observed(out, words, model)
+        code, text = self.run_check("straight_example", out)
+        self.assertEqual(code, 1)
+
+    def test_cut_prefixes_from_trailer(self):
+        out, model = self.gen("cut")
+        uncertain = [r for r in model["results"] if not r.certain]
+        self.assertTrue(uncertain)
+        words = []
+        for result in model["results"]:
+            if result.certain:
+                words += result.words()
+            else:
+                full = result.full_prefixes
+                prefixes = (full[0] // 2, full[1] // 3)
+                within = sum(1 for e in (0, 1) for c in result.candidates[e]
+                             if c["seed"] < prefixes[e])
+                words += result.words(prefixes=prefixes, cut=True, entered=within + 1)
+        self.write_observed(out, words, model)
+        code, text = self.run_check("cut", out)
+        self.assertEqual(code, 0, text)
+        # a track of the cut event that its prefixes do not allow
+        result = uncertain[0]
+        full = result.full_prefixes
+        shown = result.words(prefixes=full, cut=True)
+        index = sum(len(r.words()) for r in model["results"][:model["results"].index(result)])
+        bad = words[:index]
+        trailer = lst_core.decode_trailer(shown[-1])
+        short = (max(full[0] - 5, 0), full[1])
+        bad += shown[:-1] + [lst_core.trailer_out(
+            result.event, trailer["tracks"], short, True, False, False, trailer["entered"])]
+        bad += words[index + len(result.words(prefixes=(full[0] // 2, full[1] // 3))):]
+        self.write_observed(out, bad, model)
+        code, _ = self.run_check("cut", out)
+        self.assertEqual(code, 1)
+
+
+class Cases(unittest.TestCase):
+    def test_every_case_builds(self):
+        for name in sorted(os.listdir(CASES)):
+            if not name.endswith(".json") or name.startswith("sample"):
+                continue
+            with open(os.path.join(CASES, name)) as f:
+                case = json.load(f)
+            stimulus = lst_cases.build_case(case)
+            cycles = [(w[0], w[1]) for w in stimulus["hits"]]
+            self.assertEqual(len(cycles), len(set(cycles)), f"{name}: two words in one cycle")
+            model = lst_model.run_model(stimulus, lst_core.BUILD_DEFAULT)
+            self.assertTrue(model["results"], name)
+
+
+if __name__ == "__main__":
+    unittest.main()
