@@ -507,11 +507,15 @@ Every loss inside the block leaves an output that the trailer describes.
   work had completely left the engine in the cycle of the cut.
 * A candidate that finds the candidate buffer full lowers its engine's
   prefix to its seed index, so the rest of its seed hit is removed too.
-* The output buffer holds 384 tracks. Space for each event's header and
-  trailer is reserved. Once a track of an event finds the buffer full, that
-  track and the rest of the event's tracks are dropped. The trailer then
-  gives the number of tracks written and sets the output-full flag. An event
-  that cannot reserve its header and trailer is dropped whole and counted.
+* The output buffer has 384 rows. A header, a trailer and each track take
+  one row, from the cycle it enters the buffer until its last word has been
+  transferred. When a header arrives, a row for it and one for its trailer
+  must be free, or the event is dropped whole. A track needs a free row
+  besides the row reserved for its event's trailer. Once a track of an event
+  finds no such row, that track and the rest of the event's tracks are
+  dropped. The trailer then
+  gives the number of tracks written and sets the output-full flag. A
+  dropped event is counted.
 * A malformed event and an event cut before it started have prefixes of 0.
 
 A sink that holds ``m_trk_tready`` low for one event period (216 cycles)
