@@ -61,8 +61,11 @@ module lst_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
+  // Where DEPTH fills the count field the range check is a constant
+  if ((2 ** CW) - 1 > DEPTH) begin : g_count_range
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
+  end
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid && $stable(

@@ -24,7 +24,10 @@ module lst_ram_sp #(
         .ce_in  (en)
     );
   end else if (BITS > 4096 && WIDTH <= 256 && DEPTH == 64) begin : g_ram_64x256
+    // The macro is wider than the row; its upper bits are never read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [255:0] macro_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     fakeram7_64x256 u_macro (
         .rd_out (macro_rdata),

@@ -1,0 +1,11 @@
+../../../rtl/pkg/lst_pkg.sv
+../../../rtl/common/lst_fifo.sv
+../../../rtl/common/lst_rr_arb.sv
+../../../rtl/common/lst_ram_sp.sv
+../../../rtl/macro/fakeram7_128x64.sv
+../../../rtl/macro/fakeram7_64x256.sv
+../../../rtl/store/lst_store.sv
+../../formal/store/lst_store_check.sv
+../../formal/store/lst_store_shape_check.sv
+store_bench.sv
+tb_store.sv
