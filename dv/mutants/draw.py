@@ -14,7 +14,7 @@ UNITS = [
     "ingest", "store", "evseq", "align", "coinc", "pse", "expand", "project",
     "engine", "fit", "dedup", "egress", "csr"
 ]
-UNIT_OF_HELPER = {"shifter": "align"}
+UNIT_OF_SUBMODULE = {"shifter": "align"}
 
 # Words of a target name that mark it as control logic (state, handshakes,
 # counters, conditions). Every other target is datapath.
@@ -292,7 +292,7 @@ def unit_of(path):
     if not name.startswith("lst_"):
         return None
     name = name[len("lst_"):]
-    name = UNIT_OF_HELPER.get(name, name)
+    name = UNIT_OF_SUBMODULE.get(name, name)
     if name not in UNITS:
         name = name.split("_")[0]
     return name if name in UNITS else None
