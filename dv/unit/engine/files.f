@@ -1,0 +1,16 @@
+../../../rtl/pkg/lst_pkg.sv
+../../../rtl/common/lst_fifo.sv
+../../../rtl/common/lst_ram_1r1w.sv
+../../../rtl/common/lst_tab_reg.sv
+../../../rtl/macro/fakeregfile_128x64.sv
+../../../rtl/engine/lst_shifter.sv
+../../../rtl/engine/lst_align.sv
+../../../rtl/engine/lst_coinc.sv
+../../../rtl/engine/lst_pse.sv
+../../../rtl/engine/lst_expand.sv
+../../../rtl/engine/lst_project.sv
+../../../rtl/engine/lst_engine.sv
+tb_seed_model_pkg.sv
+tb_store_reader.sv
+tb_engine_bench.sv
+tb_engine.sv

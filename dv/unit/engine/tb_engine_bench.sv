@@ -1,0 +1,574 @@
+// Engine bench: DUT, seed list, five store readers, event driver and scoreboard.
+module tb_engine_bench
+  import lst_pkg::*;
+  import tb_seed_model_pkg::*;
+#(
+    parameter bit ENGINE = 1'b0
+) (
+    input  logic clk,
+    output int   passed,
+    output int   failed,
+    output bit   done
+);
+
+  localparam lst_cfg_t CFG = CFG_DEFAULT;
+  localparam int HITS = CFG.hit_count;
+  localparam int BINS = CFG.bin_count;
+  localparam int READERS = 5;  // X, Y, then the three projection layers
+  localparam int EVENT_LIMIT = 20_000;
+
+  logic                         rst_n;
+  lst_eng_tab_t                 tab_shadow;
+  ver_t                         tab_shadow_version;
+  logic                         tab_force;
+  ver_t                         tab_version;
+  logic                         ev_start;
+  lst_evctx_t                   ev_ctx;
+  logic                         ev_cut;
+  logic                         ev_done;
+  cnt_t                         seed_count;
+  logic                         seed_rd_en;
+  hit_id_t                      seed_rd_idx;
+  lst_hit_t                     seed_rd_hit;
+  logic         [4:0][BINS-1:0] bitmap;
+  logic         [4:0]           rd_req_valid;
+  logic         [4:0]           rd_req_ready;
+  lst_rdreq_t   [4:0]           rd_req;
+  logic         [4:0]           rd_rsp_valid;
+  logic         [4:0]           rd_rsp_ready;
+  lst_rdrsp_t   [4:0]           rd_rsp;
+  logic                         out_valid;
+  logic                         out_ready;
+  lst_item_t                    out;
+  logic                         minhit_drop;
+
+  lst_hit_t                     hits               [READERS] [HITS];
+  int                           totals             [READERS];
+  hit_list_t                    lists              [READERS];
+  lst_hit_t                     seed_hits          [   HITS];
+  hit_list_t                    seed_list;
+  logic                         store_flush;
+  int                           latency_min;
+  int                           latency_max;
+  int                           req_stall;
+  int                           rsp_stall;
+  int                           store_errors       [READERS];
+  int                           store_requests     [READERS];
+  int                           store_served       [READERS];
+
+  lst_engine #(
+      .CFG   (CFG),
+      .ENGINE(ENGINE)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tab_shadow        (tab_shadow),
+      .tab_shadow_version(tab_shadow_version),
+      .tab_force         (tab_force),
+      .tab_version       (tab_version),
+      .ev_start          (ev_start),
+      .ev_ctx            (ev_ctx),
+      .ev_cut            (ev_cut),
+      .ev_done           (ev_done),
+      .seed_count        (seed_count),
+      .seed_rd_en        (seed_rd_en),
+      .seed_rd_idx       (seed_rd_idx),
+      .seed_rd_hit       (seed_rd_hit),
+      .bitmap            (bitmap),
+      .rd_req_valid      (rd_req_valid),
+      .rd_req_ready      (rd_req_ready),
+      .rd_req            (rd_req),
+      .rd_rsp_valid      (rd_rsp_valid),
+      .rd_rsp_ready      (rd_rsp_ready),
+      .rd_rsp            (rd_rsp),
+      .out_valid         (out_valid),
+      .out_ready         (out_ready),
+      .out               (out),
+      .minhit_drop       (minhit_drop)
+  );
+
+  for (genvar k = 0; k < READERS; k++) begin : g_store
+    tb_store_reader #(
+        .CFG(CFG)
+    ) u_store (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (store_flush),
+        .hits       (hits[k]),
+        .hit_total  (totals[k]),
+        .latency_min(latency_min),
+        .latency_max(latency_max),
+        .req_stall  (req_stall),
+        .rsp_stall  (rsp_stall),
+        .req_valid  (rd_req_valid[k]),
+        .req_ready  (rd_req_ready[k]),
+        .req        (rd_req[k]),
+        .rsp_valid  (rd_rsp_valid[k]),
+        .rsp_ready  (rd_rsp_ready[k]),
+        .rsp        (rd_rsp[k]),
+        .errors     (store_errors[k]),
+        .requests   (store_requests[k]),
+        .served     (store_served[k])
+    );
+  end
+
+  // The store reads with the cut, as the event sequencer makes it
+  assign store_flush = ev_cut;
+
+  // Seed list with one cycle of read latency; data between reads is junk
+  always @(posedge clk) begin
+    if (rst_n && seed_rd_en) begin
+      seed_rd_hit <= seed_hits[seed_rd_idx];
+      if (int'(seed_rd_idx) >= int'(seed_count)) begin
+        check(1'b0, $sformatf("seed list read at %0d past the count %0d", seed_rd_idx, seed_count));
+      end
+    end else begin
+      seed_rd_hit <= lst_hit_t'({$urandom, $urandom});
+    end
+  end
+
+  int cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL engine %0d cycle %0d: %s", ENGINE, cycle, what);
+    end
+  endfunction
+
+  // MODEL
+  // Brute force over every road of the map for every seed hit, without
+  // shifting, then the triplet and projection rules.
+  typedef struct {
+    lst_cand_t cands[$];
+    int        seed_of_first[$];
+    int        halts;
+    int        noroad;
+    int        drops;
+  } event_model_t;
+
+  function automatic void model_event(output event_model_t m);
+    m.cands.delete();
+    m.halts  = 0;
+    m.noroad = 0;
+    m.drops  = 0;
+    foreach (seed_list[s]) begin
+      lst_hit_t seed;
+      int base_x;
+      int base_y;
+      int fired[$];
+      seed   = seed_list[s];
+      base_x = align_base(tab_shadow.align[0], int'(seed.bin));
+      base_y = align_base(tab_shadow.align[1], int'(seed.bin));
+      for (int r = 0; r < int'(CFG.road_count); r++) begin
+        if (road_fires(CFG, tab_shadow, r, base_x, base_y, lists[0], lists[1])) fired.push_back(r);
+      end
+      if (fired.size() == 0) m.noroad++;
+      else m.halts += fired.size() - 1;
+      foreach (fired[i]) begin
+        lst_road_t  road;
+        trip_list_t trips;
+        road.ctx.seed.seed_idx = cnt_t'(s);
+        road.ctx.seed.hit = seed;
+        road.ctx.base_x = base_t'(base_x);
+        road.ctx.base_y = base_t'(base_y);
+        road.road = ROAD_W'(fired[i]);
+        road.last = (i == fired.size() - 1);
+        trips = expand_road(CFG, tab_shadow, road, lists[0], lists[1]);
+        foreach (trips[t]) begin
+          lst_cand_t c;
+          if (!trips[t].none) begin
+            if (project_triplet(
+                    CFG, tab_shadow, ENGINE, trips[t], '{lists[2], lists[3], lists[4]}, c
+                ))
+              m.cands.push_back(c);
+            else m.drops++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // SCOREBOARD
+  lst_item_t items       [$];
+  int        done_seen;
+  int        minhit_seen;
+  int        first_read;
+  int        end_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_valid && out_ready) items.push_back(out);
+      if (ev_done) done_seen++;
+      if (minhit_drop) minhit_seen++;
+      if (seed_rd_en && first_read < 0) first_read = cycle;
+      if (out_valid && out_ready && out.kind == ITEM_END) end_cycle = cycle;
+    end
+  end
+
+  always @(negedge clk) begin
+    out_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // STIMULUS
+  int ready_percent;
+  int tag;
+
+  function automatic int random_int(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic lst_hit_t make_hit(input int id, input int bin, input int layer);
+    lst_hit_t h;
+    h.id = hit_id_t'(id);
+    h.bin = bin_t'(bin);
+    h.phi = phi_t'(int'(tab_shadow.ing[layer].phi_low) + (bin << tab_shadow.ing[layer].shift)
+                   + int'($urandom_range((1 << tab_shadow.ing[layer].shift) - 1)));
+    h.z = z_t'(random_int(-300, 300));
+    return h;
+  endfunction
+
+  function automatic hit_list_t random_layer(input int count, input int low, input int high,
+                                             input int layer);
+    hit_list_t list;
+    for (int i = 0; i < count; i++) list.push_back(make_hit(i, random_int(low, high), layer));
+    return list;
+  endfunction
+
+  // Ratio near one, windows that straddle the seed bin, a map of short roads
+  function automatic void random_tab();
+    lst_eng_tab_t t;
+    t = '0;
+    for (int l = 0; l < LAYERS; l++) begin
+      t.ing[l].phi_low = phi_t'($urandom_range(200));
+      t.ing[l].phi_high = '1;
+      t.ing[l].shift = 3'd3;
+    end
+    for (int l = 0; l < 2; l++) begin
+      t.align[l].ratio   = RATIO_W'(random_int(15000, 18000));
+      t.align[l].offset  = OFFSET_W'(random_int(-80, -40));
+      t.align[l].reverse = 1'($urandom_range(1));
+      if (t.align[l].reverse) t.align[l].offset = OFFSET_W'(random_int(40, 80));
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      t.map[e].pos_en  = ($urandom_range(9) != 0);
+      t.map[e].neg_en  = ($urandom_range(9) != 0);
+      t.map[e].first_x = POS_W'($urandom_range(124));
+      t.map[e].first_y = POS_W'($urandom_range(124));
+      t.map[e].mask_x  = 4'($urandom_range(15, 1));
+      t.map[e].mask_y  = 4'($urandom_range(15, 1));
+    end
+    // phi0 follows the seed hit, curvature the X-Y difference
+    t.seed_coef[0] = '{coef_t'(-2048), coef_t'(2048), coef_t'(0)};
+    t.seed_coef[1] = '{coef_t'(0), coef_t'(0), coef_t'(4096)};
+    t.seed_coef[2] = '{coef_t'(1365), coef_t'(1365), coef_t'(1366)};
+    t.seed_coef[3] = '{coef_t'(200), coef_t'(-100), coef_t'(-100)};
+    t.rz.drx = 16'd20;
+    t.rz.dry = 16'd40;
+    t.rz.tol = 32'($urandom_range(20000, 4000));
+    for (int k = 0; k < 3; k++) begin
+      t.proj[k].pred.c_curv = coef_t'(random_int(-1024, 1024));
+      t.proj[k].pred.c_phi0 = coef_t'(4096);
+      t.proj[k].pred.off_phi = 20'(random_int(-20, 20));
+      t.proj[k].pred.c_z0 = coef_t'(4096);
+      t.proj[k].pred.c_tanl = coef_t'(random_int(-2048, 2048));
+      t.proj[k].pred.off_z = 16'(random_int(-20, 20));
+      t.proj[k].bin_range = 3'($urandom_range(3));
+      t.proj[k].win_phi = phi_t'($urandom_range(60, 10));
+      t.proj[k].win_z = 12'($urandom_range(400, 100));
+    end
+    t.min_hits = 3'($urandom_range(5, 3));
+    tab_shadow = t;
+  endfunction
+
+  function automatic void load_event(input int seeds, input int layer_hits);
+    int role_layer [READERS];
+    int seed_layer;
+    for (int k = 0; k < READERS; k++) role_layer[k] = layer_index(ENGINE, (k < 2) ? k : k + 1);
+    seed_layer = layer_index(ENGINE, 2);
+    for (int k = 0; k < READERS; k++) begin
+      lists[k]  = random_layer(layer_hits, 0, 300, role_layer[k]);
+      totals[k] = lists[k].size();
+      bitmap[k] = '0;
+      for (int i = 0; i < HITS; i++) hits[k][i] = (i < lists[k].size()) ? lists[k][i] : '0;
+      foreach (lists[k][i]) bitmap[k][lists[k][i].bin] = 1'b1;
+    end
+    seed_list = random_layer(seeds, 60, 250, seed_layer);
+    for (int i = 0; i < HITS; i++) seed_hits[i] = (i < seeds) ? seed_list[i] : '0;
+    seed_count = cnt_t'(seeds);
+  endfunction
+
+  task automatic start_event(input bit malformed, input bit early_cut, input bit new_tables);
+    @(negedge clk);
+    tag = tag + 1;
+    ev_ctx = '0;
+    ev_ctx.tag = tag_t'(tag);
+    ev_ctx.version = new_tables ? tab_shadow_version + 1'b1 : tab_version;
+    ev_ctx.malformed = malformed;
+    ev_ctx.cut = early_cut;
+    if (new_tables) tab_shadow_version = ev_ctx.version;
+    items.delete();
+    first_read = -1;
+    done_seen = 0;
+    minhit_seen = 0;
+    ev_start = 1'b1;
+    @(negedge clk);
+    ev_start = 1'b0;
+  endtask
+
+  task automatic wait_done(input string name);
+    int waited;
+    waited = 0;
+    while (done_seen == 0 && waited < EVENT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(done_seen == 1, $sformatf("%s: no ev_done within %0d cycles", name, EVENT_LIMIT));
+    repeat (5) @(posedge clk);
+    check(done_seen == 1, $sformatf("%s: ev_done pulsed %0d times", name, done_seen));
+    check(!out_valid, $sformatf("%s: output valid after the end", name));
+    check(tab_version == ev_ctx.version, $sformatf(
+          "%s: table version %0d, event %0d", name, tab_version, ev_ctx.version));
+  endtask
+
+  function automatic void check_frame(input string name);
+    check(items.size() >= 2, $sformatf("%s: %0d items", name, items.size()));
+    if (items.size() < 2) return;
+    check(items[0].kind == ITEM_START && items[0].mark.ctx == ev_ctx, $sformatf(
+          "%s: START item", name));
+    check(items[items.size()-1].kind == ITEM_END && items[items.size()-1].mark.ctx == ev_ctx,
+          $sformatf("%s: END item", name));
+  endfunction
+
+  function automatic string cand_text(input lst_cand_t c);
+    return $sformatf(
+        "seed %0d road %0d ka %0d kb %0d kc %0d mask %06b ids %p",
+        c.seed_idx,
+        c.road,
+        c.ka,
+        c.kb,
+        c.kc,
+        c.mask,
+        c.id
+    );
+  endfunction
+
+  // A whole event against the model
+  task automatic full_event(input string name, input int seeds, input int layer_hits);
+    event_model_t m;
+    lst_mark_t mark;
+    int n;
+    random_tab();
+    load_event(seeds, layer_hits);
+    model_event(m);
+    start_event(1'b0, 1'b0, 1'b1);
+    wait_done(name);
+    check_frame(name);
+    n = items.size() - 2;
+    check(n == m.cands.size(), $sformatf("%s: %0d candidates, %0d expected", name, n, m.cands.size()
+          ));
+    for (int i = 0; i < n && i < m.cands.size(); i++) begin
+      check(items[i+1].kind == ITEM_CAND && items[i+1].cand == m.cands[i], $sformatf(
+            "%s: candidate %0d is %s, expected %s",
+            name,
+            i,
+            cand_text(
+                items[i+1].cand
+            ),
+            cand_text(
+                m.cands[i]
+            )
+            ));
+    end
+    mark = items[items.size()-1].mark;
+    check(int'(mark.prefix[ENGINE]) == seeds, $sformatf("%s: prefix %0d", name, mark.prefix[ENGINE]
+          ));
+    check(mark.prefix[!ENGINE] == '0 && mark.seeds[!ENGINE] == '0, $sformatf(
+          "%s: other engine's fields", name));
+    check(int'(mark.seeds[ENGINE]) == seeds, $sformatf("%s: seeds %0d", name, mark.seeds[ENGINE]));
+    check(int'(mark.halts[ENGINE]) == m.halts, $sformatf(
+          "%s: halts %0d, expected %0d", name, mark.halts[ENGINE], m.halts));
+    check(int'(mark.noroad[ENGINE]) == m.noroad, $sformatf(
+          "%s: no-road %0d, expected %0d", name, mark.noroad[ENGINE], m.noroad));
+    check(!mark.flags.cut, $sformatf("%s: cut flag", name));
+    check(minhit_seen == m.drops, $sformatf(
+          "%s: %0d minimum-hit drops, expected %0d", name, minhit_seen, m.drops));
+    if (seeds > 0) begin
+      check(
+          int'(mark.loop_cycles[ENGINE]) >= seeds - 1
+            && int'(mark.loop_cycles[ENGINE]) <= end_cycle - first_read,
+          $sformatf("%s: loop cycles %0d", name, mark.loop_cycles[ENGINE]));
+    end
+    $display(
+        "engine %0d %s: %0d seeds, %0d candidates, %0d no-road, %0d halts, %0d drops, loop %0d cycles",
+        ENGINE, name, seeds, n, m.noroad, m.halts, m.drops, mark.loop_cycles[ENGINE]);
+  endtask
+
+  // Cut after the given number of cycles. The candidates out before the
+  // END must be a prefix of the model's list, every candidate of a seed
+  // hit under the reported prefix must be among them, and a seed hit with a
+  // candidate out puts every seed hit before it into the prefix.
+  task automatic cut_event(input string name, input int seeds, input int layer_hits,
+                           input int after);
+    event_model_t m;
+    lst_mark_t mark;
+    int n;
+    int prefix;
+    int highest;
+    random_tab();
+    load_event(seeds, layer_hits);
+    model_event(m);
+    start_event(1'b0, 1'b0, 1'b1);
+    repeat (after) @(negedge clk);
+    ev_cut = 1'b1;
+    @(negedge clk);
+    ev_cut = 1'b0;
+    wait_done(name);
+    check_frame(name);
+    n = items.size() - 2;
+    mark = items[items.size()-1].mark;
+    prefix = int'(mark.prefix[ENGINE]);
+    highest = 0;
+    check(mark.flags.cut, $sformatf("%s: cut flag missing", name));
+    check(n <= m.cands.size(), $sformatf(
+          "%s: %0d candidates, model has %0d", name, n, m.cands.size()));
+    for (int i = 0; i < n && i < m.cands.size(); i++) begin
+      check(items[i+1].cand == m.cands[i], $sformatf(
+            "%s: candidate %0d is %s, expected %s",
+            name,
+            i,
+            cand_text(
+                items[i+1].cand
+            ),
+            cand_text(
+                m.cands[i]
+            )
+            ));
+      highest = int'(items[i+1].cand.seed_idx);
+    end
+    foreach (m.cands[i]) begin
+      if (int'(m.cands[i].seed_idx) < prefix) begin
+        check(i < n, $sformatf(
+              "%s: candidate %0d of seed %0d under prefix %0d is missing",
+              name,
+              i,
+              m.cands[i].seed_idx,
+              prefix
+              ));
+      end
+    end
+    check(prefix >= highest && prefix <= int'(mark.seeds[ENGINE]), $sformatf(
+          "%s: prefix %0d, highest seed out %0d, seeds read %0d",
+          name,
+          prefix,
+          highest,
+          mark.seeds[ENGINE]
+          ));
+    $display("engine %0d %s: cut after %0d cycles, prefix %0d of %0d, %0d of %0d candidates",
+             ENGINE, name, after, prefix, seeds, n, m.cands.size());
+  endtask
+
+  // Cut while the START item waits for the next stage
+  task automatic cut_in_start(input string name);
+    lst_mark_t mark;
+    int saved;
+    random_tab();
+    load_event(40, 16);
+    saved = ready_percent;
+    ready_percent = 0;
+    start_event(1'b0, 1'b0, 1'b1);
+    repeat (12) @(negedge clk);
+    check(items.size() == 0, $sformatf("%s: START taken with the output held", name));
+    ev_cut = 1'b1;
+    @(negedge clk);
+    ev_cut = 1'b0;
+    repeat (3) @(negedge clk);
+    ready_percent = saved;
+    wait_done(name);
+    check_frame(name);
+    check(items.size() == 2, $sformatf("%s: %0d items, START and END expected", name, items.size()
+          ));
+    mark = items[items.size()-1].mark;
+    check(mark.flags.cut, $sformatf("%s: cut flag missing", name));
+    check(mark.prefix[ENGINE] <= mark.seeds[ENGINE], $sformatf(
+          "%s: prefix %0d over %0d seeds", name, mark.prefix[ENGINE], mark.seeds[ENGINE]));
+    $display("engine %0d %s: prefix %0d, %0d seeds read", ENGINE, name, mark.prefix[ENGINE],
+             mark.seeds[ENGINE]);
+  endtask
+
+  task automatic skipped_event(input string name, input bit malformed, input bit early_cut);
+    lst_mark_t mark;
+    random_tab();
+    load_event(30, 60);
+    start_event(malformed, early_cut, 1'b1);
+    wait_done(name);
+    check_frame(name);
+    check(items.size() == 2, $sformatf("%s: %0d items, START and END expected", name, items.size()
+          ));
+    check(first_read < 0, $sformatf("%s: the seed list was read", name));
+    mark = items[items.size()-1].mark;
+    check(mark.prefix[ENGINE] == '0 && mark.seeds[ENGINE] == '0, $sformatf(
+          "%s: prefix %0d, seeds %0d", name, mark.prefix[ENGINE], mark.seeds[ENGINE]));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    tab_shadow = '0;
+    tab_shadow_version = '0;
+    tab_force = 1'b0;
+    ev_start = 1'b0;
+    ev_ctx = '0;
+    ev_cut = 1'b0;
+    seed_count = '0;
+    bitmap = '0;
+    tag = 0;
+    ready_percent = 70;
+    latency_min = 1;
+    latency_max = 6;
+    req_stall = 20;
+    rsp_stall = 20;
+    for (int k = 0; k < READERS; k++) totals[k] = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    full_event("small", 12, 40);
+    full_event("empty_seed_layer", 0, 40);
+    full_event("busy", 48, 60);
+    full_event("dense", 100, 100);
+    skipped_event("malformed", 1'b1, 1'b0);
+    full_event("after_malformed", 20, 50);
+    skipped_event("cut_before_start", 1'b0, 1'b1);
+    full_event("sparse", 60, 10);
+    for (int i = 0; i < 4; i++) cut_event($sformatf("cut_busy_%0d", i), 60, 80, random_int(5, 120));
+    for (int i = 0; i < 8; i++)
+    cut_event($sformatf("cut_light_%0d", i), 90, 16, random_int(5, 160));
+    full_event("after_cut", 30, 60);
+    cut_in_start("cut_in_start");
+    full_event("after_cut_in_start", 30, 60);
+
+    // A forced table load between events
+    tab_shadow_version = tab_shadow_version + 1'b1;
+    @(negedge clk);
+    tab_force = 1'b1;
+    @(negedge clk);
+    tab_force = 1'b0;
+    @(negedge clk);
+    check(tab_version == tab_shadow_version, "forced table load");
+
+    // Full speed, no stalls anywhere
+    ready_percent = 100;
+    req_stall = 0;
+    rsp_stall = 0;
+    latency_min = 2;
+    latency_max = 3;
+    full_event("full_speed", 48, 48);
+    for (int i = 0; i < 4; i++) full_event($sformatf("random_%0d", i), random_int(1, 128), 80);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,583 @@
+// Unit testbench of the road expansion against the behavioral triplet model.
+module tb_expand;
+  import lst_pkg::*;
+  import tb_seed_model_pkg::*;
+
+  localparam lst_cfg_t CFG = CFG_DEFAULT;
+  localparam int HITS = CFG.hit_count;
+  localparam int BINS = CFG.bin_count;
+  localparam int WATCHDOG = 3_000_000;
+
+  // Exit status without the simulator's own abort message after the result line
+  import "DPI-C" function void exit(input int status);
+
+  logic                    clk;
+  logic                    rst_n;
+  logic                    flush;
+  lst_eng_tab_t            tab;
+  logic         [BINS-1:0] bitmap_x;
+  logic         [BINS-1:0] bitmap_y;
+  logic                    in_valid;
+  logic                    in_ready;
+  lst_road_t               in;
+  logic         [     1:0] rd_req_valid;
+  logic         [     1:0] rd_req_ready;
+  lst_rdreq_t   [     1:0] rd_req;
+  logic         [     1:0] rd_rsp_valid;
+  logic         [     1:0] rd_rsp_ready;
+  lst_rdrsp_t   [     1:0] rd_rsp;
+  logic                    out_valid;
+  logic                    out_ready;
+  lst_trip_t               out;
+
+  // Layer content and store knobs
+  lst_hit_t                hits_x        [HITS];
+  lst_hit_t                hits_y        [HITS];
+  int                      total_x;
+  int                      total_y;
+  hit_list_t               list_x;
+  hit_list_t               list_y;
+  int                      latency_min;
+  int                      latency_max;
+  int                      req_stall;
+  int                      rsp_stall;
+  int                      store_errors  [   2];
+  int                      store_requests[   2];
+  int                      store_served  [   2];
+
+  lst_expand #(
+      .CFG   (CFG),
+      .ENGINE(1'b0)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .tab         (tab),
+      .bitmap_x    (bitmap_x),
+      .bitmap_y    (bitmap_y),
+      .in_valid    (in_valid),
+      .in_ready    (in_ready),
+      .in          (in),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out         (out)
+  );
+
+  tb_store_reader #(
+      .CFG(CFG)
+  ) u_store_x (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .hits       (hits_x),
+      .hit_total  (total_x),
+      .latency_min(latency_min),
+      .latency_max(latency_max),
+      .req_stall  (req_stall),
+      .rsp_stall  (rsp_stall),
+      .req_valid  (rd_req_valid[0]),
+      .req_ready  (rd_req_ready[0]),
+      .req        (rd_req[0]),
+      .rsp_valid  (rd_rsp_valid[0]),
+      .rsp_ready  (rd_rsp_ready[0]),
+      .rsp        (rd_rsp[0]),
+      .errors     (store_errors[0]),
+      .requests   (store_requests[0]),
+      .served     (store_served[0])
+  );
+
+  tb_store_reader #(
+      .CFG(CFG)
+  ) u_store_y (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .hits       (hits_y),
+      .hit_total  (total_y),
+      .latency_min(latency_min),
+      .latency_max(latency_max),
+      .req_stall  (req_stall),
+      .rsp_stall  (rsp_stall),
+      .req_valid  (rd_req_valid[1]),
+      .req_ready  (rd_req_ready[1]),
+      .req        (rd_req[1]),
+      .rsp_valid  (rd_rsp_valid[1]),
+      .rsp_ready  (rd_rsp_ready[1]),
+      .rsp        (rd_rsp[1]),
+      .errors     (store_errors[1]),
+      .requests   (store_requests[1]),
+      .served     (store_served[1])
+  );
+
+  // CLOCK AND WATCHDOG
+  int cycle;
+  int passed;
+  int failed;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("watchdog: no end after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      exit(1);
+    end
+  end
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // SCOREBOARD
+  trip_list_t expected;
+  int         out_count;
+  int         first_out;
+  int         last_out;
+  int         first_in;
+  int         rz_fail_seen;
+  int         none_seen;
+  int         trip_count;
+  int         phase_start;
+  int         formed;
+
+  function automatic string trip_text(input lst_trip_t t);
+    return $sformatf(
+        "seed %0d road %0d last %0b none %0b s %0d x %0d y %0d ka %0d kb %0d kc %0d par %0d %0d %0d %0d",
+        t.seed_idx,
+        t.road,
+        t.last,
+        t.none,
+        t.hit_s.id,
+        t.hit_x.id,
+        t.hit_y.id,
+        t.ka,
+        t.kb,
+        t.kc,
+        t.par.curv,
+        t.par.phi0,
+        t.par.z0,
+        t.par.tanl
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (in_valid && in_ready) begin
+        trip_list_t trips;
+        bit pass[$];
+        trip_list_t all;
+        trips = expand_road(CFG, tab, in, list_x, list_y);
+        pass.delete();
+        all = road_triplets(CFG, tab, in, list_x, list_y, pass);
+        foreach (pass[i]) if (!pass[i]) rz_fail_seen++;
+        formed += all.size();
+        foreach (trips[i]) expected.push_back(trips[i]);
+        if (first_in < 0) first_in = cycle;
+      end
+      if (out_valid && out_ready) begin
+        if (expected.size() == 0) begin
+          check(1'b0, $sformatf("unexpected item %s", trip_text(out)));
+        end else begin
+          lst_trip_t want;
+          want = expected.pop_front();
+          check(out == want, $sformatf("item %s, expected %s", trip_text(out), trip_text(want)));
+        end
+        if (out.none) none_seen++;
+        else trip_count++;
+        if (out_count == 0) first_out = cycle;
+        last_out = cycle;
+        out_count++;
+      end
+    end
+  end
+
+  // STIMULUS
+  int valid_percent;
+  int ready_percent;
+
+  always @(negedge clk) begin
+    out_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  function automatic void set_layers(input hit_list_t x, input hit_list_t y);
+    list_x   = x;
+    list_y   = y;
+    total_x  = x.size();
+    total_y  = y.size();
+    bitmap_x = '0;
+    bitmap_y = '0;
+    for (int i = 0; i < HITS; i++) begin
+      hits_x[i] = (i < x.size()) ? x[i] : '0;
+      hits_y[i] = (i < y.size()) ? y[i] : '0;
+    end
+    foreach (x[i]) bitmap_x[x[i].bin] = 1'b1;
+    foreach (y[i]) bitmap_y[y[i].bin] = 1'b1;
+  endfunction
+
+  // $urandom_range takes unsigned bounds, so negative ones go through here
+  function automatic int random_int(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic lst_hit_t make_hit(input int id, input int bin);
+    lst_hit_t h;
+    h.id  = hit_id_t'(id);
+    h.bin = bin_t'(bin);
+    h.phi = phi_t'((bin << 3) + $urandom_range(7));
+    h.z   = z_t'(int'($urandom_range(600)) - 300);
+    return h;
+  endfunction
+
+  // Hits spread over bins low..high, some bins holding several
+  function automatic hit_list_t random_layer(input int count, input int low, input int high);
+    hit_list_t hits;
+    for (int i = 0; i < count; i++) begin
+      hits.push_back(make_hit(i, $urandom_range(high, low)));
+    end
+    return hits;
+  endfunction
+
+  function automatic lst_eng_tab_t random_tab(input int mask_kind);
+    lst_eng_tab_t t;
+    t = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      t.map[e].pos_en = 1'b1;
+      t.map[e].neg_en = 1'b1;
+      t.map[e].first_x =
+          POS_W'(($urandom_range(9) == 0) ? $urandom_range(127, 122) : $urandom_range(127));
+      t.map[e].first_y =
+          POS_W'(($urandom_range(9) == 0) ? $urandom_range(127, 122) : $urandom_range(127));
+      case (mask_kind)
+        1: begin
+          t.map[e].mask_x = 4'b1111;
+          t.map[e].mask_y = 4'b1111;
+        end
+        2: begin
+          t.map[e].mask_x = 4'b0001;
+          t.map[e].mask_y = 4'b0001;
+        end
+        default: begin
+          t.map[e].mask_x = 4'($urandom_range(15, 1));
+          t.map[e].mask_y = 4'($urandom_range(15, 1));
+        end
+      endcase
+    end
+    t.align[0].reverse = 1'($urandom_range(1));
+    t.align[1].reverse = 1'($urandom_range(1));
+    for (int j = 0; j < 4; j++) begin
+      for (int i = 0; i < 3; i++) begin
+        t.seed_coef[j][i] = coef_t'($urandom);
+      end
+    end
+    // Extreme coefficients now and then to reach the saturation
+    if ($urandom_range(3) == 0) t.seed_coef[0][0] = coef_t'(18'h1FFFF);
+    if ($urandom_range(3) == 0) t.seed_coef[2][2] = coef_t'(18'h20000);
+    t.rz.drx = 16'($urandom_range(400, 100));
+    t.rz.dry = 16'($urandom_range(700, 200));
+    if ($urandom_range(1) == 1) t.rz.dry = -t.rz.dry;
+    t.rz.tol = 32'($urandom_range(300_000));
+    return t;
+  endfunction
+
+  function automatic lst_road_t make_road(input lst_hit_t seed, input int idx, input int base_x,
+                                          input int base_y, input int road, input bit last);
+    lst_road_t r;
+    r.ctx.seed.seed_idx = cnt_t'(idx);
+    r.ctx.seed.hit = seed;
+    r.ctx.base_x = base_t'(base_x);
+    r.ctx.base_y = base_t'(base_y);
+    r.road = ROAD_W'(road);
+    r.last = last;
+    return r;
+  endfunction
+
+  // Roads of one seed hit in ascending order, firing ones where they exist
+  function automatic void add_seed(ref lst_road_t roads[$], input int idx, input int base_low,
+                                   input int base_high, input int road_low, input int road_high,
+                                   input int most);
+    lst_hit_t seed;
+    int base_x;
+    int base_y;
+    int picked[$];
+    seed = make_hit(idx % HITS, $urandom_range(BINS - 1));
+    for (int attempt = 0; attempt < 40 && picked.size() == 0; attempt++) begin
+      base_x = random_int(base_low, base_high);
+      base_y = random_int(base_low, base_high);
+      for (int r = road_low; r <= road_high; r++) begin
+        if (road_fires(CFG, tab, r, base_x, base_y, list_x, list_y)) picked.push_back(r);
+      end
+    end
+    picked.shuffle();
+    if (picked.size() > most) picked = picked[0:most-1];
+    if (picked.size() == 0) picked.push_back($urandom_range(road_high, road_low));
+    picked.sort();
+    foreach (picked[i]) begin
+      roads.push_back(make_road(seed, idx, base_x, base_y, picked[i], i == picked.size() - 1));
+    end
+  endfunction
+
+  task automatic send_roads(input lst_road_t roads[$]);
+    foreach (roads[i]) begin
+      @(negedge clk);
+      while ($urandom_range(
+          99
+      ) >= valid_percent) begin
+        in_valid = 1'b0;
+        @(negedge clk);
+      end
+      in_valid = 1'b1;
+      in = roads[i];
+      @(posedge clk);
+      while (!in_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  task automatic drain(input string phase);
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      quiet = (expected.size() == 0) ? quiet + 1 : 0;
+    end
+    check(expected.size() == 0, $sformatf("%s: %0d items missing", phase, expected.size()));
+    check(trip_count > phase_start, $sformatf("%s: no triplet came out", phase));
+    $display("%s: %0d triplets formed, %0d passed", phase, formed, trip_count - phase_start);
+    phase_start = trip_count;
+    formed = 0;
+    check(store_errors[0] == 0 && store_errors[1] == 0, $sformatf(
+          "%s: the store model saw a bad request", phase));
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // A reverse of 0 or 1 forces both layers, -1 leaves them random
+  task automatic random_phase(input string phase, input int seeds, input int mask_kind,
+                              input int base_low, input int base_high, input int road_low,
+                              input int road_high, input int reverse = -1,
+                              input bit all_pass = 1'b0);
+    lst_road_t roads[$];
+    tab = random_tab(mask_kind);
+    if (reverse >= 0) begin
+      tab.align[0].reverse = 1'(reverse);
+      tab.align[1].reverse = 1'(reverse);
+    end
+    if (all_pass) tab.rz.tol = '1;
+    for (int s = 0; s < seeds; s++) begin
+      add_seed(roads, s, base_low, base_high, road_low, road_high, 4);
+    end
+    send_roads(roads);
+    drain(phase);
+  endtask
+
+  // Measures the rate of a steady stream of roads; returns items per cycle
+  task automatic rate_phase(input string phase, input int roads_count, input int base_mod,
+                            input int road_high, output real roads_rate, output real items_rate);
+    lst_road_t roads[$];
+    lst_hit_t seed;
+    int start_count;
+    seed = make_hit(0, 0);
+    for (int i = 0; i < roads_count; i++) begin
+      roads.push_back(make_road(seed, i, i % base_mod, i % base_mod, $urandom_range(road_high), 1'b1
+                      ));
+    end
+    start_count = out_count;
+    first_in = -1;
+    send_roads(roads);
+    drain(phase);
+    roads_rate = real'(roads_count) / real'(last_out - first_in + 1);
+    items_rate = real'(out_count - start_count) / real'(last_out - first_in + 1);
+  endtask
+
+  initial begin
+    real roads_rate;
+    real items_rate;
+    lst_road_t roads[$];
+    hit_list_t x;
+    hit_list_t y;
+
+    rst_n = 1'b0;
+    flush = 1'b0;
+    in_valid = 1'b0;
+    in = '0;
+    first_in = -1;
+    valid_percent = 70;
+    ready_percent = 70;
+    latency_min = 1;
+    latency_max = 6;
+    req_stall = 20;
+    rsp_stall = 20;
+    tab = '0;
+    set_layers(x, y);
+    reset_dut();
+
+    // Multi-hit bins and random roads, both charges
+    set_layers(random_layer(100, 0, 200), random_layer(90, 0, 200));
+    random_phase("random", 40, 0, -20, 120, 0, 127);
+
+    // Four-bin roads over fully occupied bins
+    x.delete();
+    y.delete();
+    for (int b = 0; b < 128; b++) x.push_back(make_hit(b, b));
+    for (int b = 0; b < 128; b++) y.push_back(make_hit(b, 127 - b));
+    set_layers(x, y);
+    random_phase("four_bin", 30, 1, -60, 60, 0, 127);
+
+    // Roads shifted past bin 0 and bin 511
+    x = random_layer(60, 0, 8);
+    x = {x, random_layer(60, 503, 511)};
+    foreach (x[i]) x[i].id = hit_id_t'(i);
+    y = random_layer(60, 0, 8);
+    y = {y, random_layer(60, 504, 511)};
+    foreach (y[i]) y[i].id = hit_id_t'(i);
+    set_layers(x, y);
+    random_phase("edges_low", 30, 0, -130, 6, 0, 127, 0);
+    random_phase("edges_low_reverse", 30, 0, 0, 130, 0, 127, 1);
+    random_phase("edges_high", 30, 0, 380, 515, 0, 127, 0);
+    random_phase("edges_high_reverse", 30, 0, 500, 640, 0, 127, 1);
+
+    // Negative roads only
+    set_layers(random_layer(100, 100, 300), random_layer(100, 100, 300));
+    random_phase("neg", 30, 0, 60, 200, 64, 127);
+
+    // 128 hits in one X bin, then in one Y bin
+    x.delete();
+    y.delete();
+    for (int i = 0; i < 128; i++) x.push_back(make_hit(i, 200));
+    y = random_layer(4, 190, 210);
+    set_layers(x, y);
+    random_phase("full_bin_x", 4, 1, 150, 250, 0, 63, -1, 1);
+    set_layers(y, x);
+    random_phase("full_bin_y", 4, 1, 150, 250, 0, 63, -1, 1);
+
+    // R-z passes and fails
+    set_layers(random_layer(100, 0, 200), random_layer(90, 0, 200));
+    begin
+      int fails_before;
+      fails_before = rz_fail_seen;
+      random_phase("rz", 30, 0, -20, 120, 0, 127);
+      check(rz_fail_seen > fails_before, "rz: no triplet failed the R-z test");
+      check(none_seen > 0, "rz: no closing item seen");
+    end
+
+    // Saturation and R-z bounds met exactly
+    begin
+      lst_hit_t seed;
+      lst_hit_t h;
+      int sat_before;
+      x.delete();
+      y.delete();
+      for (int i = 0; i < 3; i++) begin
+        h = make_hit(i, 10);
+        h.phi = phi_t'(i + 1);
+        h.z = z_t'(i - 1);
+        x.push_back(h);
+      end
+      h = make_hit(0, 20);
+      h.phi = '0;
+      h.z = z_t'(5);
+      y.push_back(h);
+      set_layers(x, y);
+      tab = random_tab(2);
+      tab.align[0] = '0;
+      tab.align[1] = '0;
+      tab.map[0].first_x = POS_W'(10);
+      tab.map[0].first_y = POS_W'(20);
+      // Curvature reaches 131071 to 131073, phi0 -131071 to -131073
+      tab.seed_coef[0] = '{coef_t'(0), coef_t'(4096), coef_t'(8192)};
+      tab.seed_coef[1] = '{coef_t'(0), coef_t'(-4096), coef_t'(-8192)};
+      // |5 * 100 - z_x * 50| is 550, 500 and 450 against a tolerance of 500
+      tab.rz.drx = 16'd100;
+      tab.rz.dry = 16'd50;
+      tab.rz.tol = 32'd500;
+      seed = make_hit(0, 5);
+      seed.phi = phi_t'(65535);
+      seed.z = '0;
+      roads.delete();
+      roads.push_back(make_road(seed, 0, 0, 0, 0, 1'b1));
+      sat_before = trip_count;
+      send_roads(roads);
+      drain("bounds");
+      check(trip_count - sat_before == 2, "bounds: two of three triplets pass the R-z test");
+    end
+
+    // Flush in mid-stream
+    roads.delete();
+    tab = random_tab(0);
+    for (int s = 0; s < 20; s++) add_seed(roads, s, -20, 120, 0, 127, 4);
+    fork
+      send_roads(roads);
+      begin
+        repeat (60) @(posedge clk);
+        @(negedge clk);
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+        expected.delete();
+      end
+    join
+    in_valid = 1'b0;
+    drain("flush");
+
+    // RATES
+    // One hit per bin, one bin per layer and road, no stalls
+    valid_percent = 100;
+    ready_percent = 100;
+    latency_min = 3;
+    latency_max = 3;
+    req_stall = 0;
+    rsp_stall = 0;
+    tab = random_tab(2);
+    tab.rz.tol = '1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      tab.map[e].first_x = POS_W'(e);
+      tab.map[e].first_y = POS_W'(e);
+    end
+    tab.align[0].reverse = 1'b0;
+    tab.align[1].reverse = 1'b0;
+    x.delete();
+    y.delete();
+    for (int b = 0; b < 128; b++) x.push_back(make_hit(b, b));
+    for (int b = 0; b < 128; b++) y.push_back(make_hit(b, b));
+    set_layers(x, y);
+    rate_phase("rate_roads", 400, 32, 31, roads_rate, items_rate);
+    $display("rate: %.3f roads per cycle with one hit per bin", roads_rate);
+    check(roads_rate >= 0.95, "rate: under 0.95 roads per cycle with one hit per bin");
+
+    // Three X and four Y hits per bin
+    x.delete();
+    y.delete();
+    for (int i = 0; i < 120; i++) x.push_back(make_hit(i, i / 3));
+    for (int i = 0; i < 128; i++) y.push_back(make_hit(i, i / 4));
+    set_layers(x, y);
+    rate_phase("rate_triplets", 60, 8, 23, roads_rate, items_rate);
+    $display("rate: %.3f triplets per cycle with several hits per bin", items_rate);
+    check(items_rate >= 0.95, "rate: under 0.95 triplets per cycle");
+
+    $display("%0d items compared, %0d closing items, %0d R-z failures", out_count, none_seen,
+             rz_fail_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) exit(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+../../../rtl/pkg/lst_pkg.sv
+../../../rtl/common/lst_fifo.sv
+../../../rtl/engine/lst_project.sv
+../engine/tb_seed_model_pkg.sv
+../engine/tb_store_reader.sv
+tb_project_bench.sv
+tb_project.sv

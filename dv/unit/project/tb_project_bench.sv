@@ -1,0 +1,497 @@
+// Projection bench of one engine: DUT, three store readers, scoreboard, stimulus.
+module tb_project_bench
+  import lst_pkg::*;
+  import tb_seed_model_pkg::*;
+#(
+    parameter bit ENGINE = 1'b0
+) (
+    input  logic clk,
+    output int   passed,
+    output int   failed,
+    output bit   done
+);
+
+  localparam lst_cfg_t CFG = CFG_DEFAULT;
+  localparam int HITS = CFG.hit_count;
+  localparam int BINS = CFG.bin_count;
+
+  logic                         rst_n;
+  logic                         flush;
+  lst_eng_tab_t                 tab;
+  logic         [2:0][BINS-1:0] bitmap;
+  logic                         in_valid;
+  logic                         in_ready;
+  lst_trip_t                    in;
+  logic         [2:0]           rd_req_valid;
+  logic         [2:0]           rd_req_ready;
+  lst_rdreq_t   [2:0]           rd_req;
+  logic         [2:0]           rd_rsp_valid;
+  logic         [2:0]           rd_rsp_ready;
+  lst_rdrsp_t   [2:0]           rd_rsp;
+  logic                         out_valid;
+  logic                         out_ready;
+  lst_cand_t                    out;
+  logic                         seed_done;
+  cnt_t                         seed_done_idx;
+  logic                         minhit_drop;
+
+  lst_hit_t                     hits          [3] [HITS];
+  int                           totals        [3];
+  hit_list_t                    lists         [3];
+  int                           latency_min;
+  int                           latency_max;
+  int                           req_stall;
+  int                           rsp_stall;
+  int                           store_errors  [3];
+  int                           store_requests[3];
+  int                           store_served  [3];
+
+  lst_project #(
+      .CFG   (CFG),
+      .ENGINE(ENGINE)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .tab          (tab),
+      .bitmap       (bitmap),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in           (in),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req       (rd_req),
+      .rd_rsp_valid (rd_rsp_valid),
+      .rd_rsp_ready (rd_rsp_ready),
+      .rd_rsp       (rd_rsp),
+      .out_valid    (out_valid),
+      .out_ready    (out_ready),
+      .out          (out),
+      .seed_done    (seed_done),
+      .seed_done_idx(seed_done_idx),
+      .minhit_drop  (minhit_drop)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_store
+    tb_store_reader #(
+        .CFG(CFG)
+    ) u_store (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (flush),
+        .hits       (hits[k]),
+        .hit_total  (totals[k]),
+        .latency_min(latency_min),
+        .latency_max(latency_max),
+        .req_stall  (req_stall),
+        .rsp_stall  (rsp_stall),
+        .req_valid  (rd_req_valid[k]),
+        .req_ready  (rd_req_ready[k]),
+        .req        (rd_req[k]),
+        .rsp_valid  (rd_rsp_valid[k]),
+        .rsp_ready  (rd_rsp_ready[k]),
+        .rsp        (rd_rsp[k]),
+        .errors     (store_errors[k]),
+        .requests   (store_requests[k]),
+        .served     (store_served[k])
+    );
+  end
+
+  int cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL engine %0d cycle %0d: %s", ENGINE, cycle, what);
+    end
+  endfunction
+
+  // SCOREBOARD
+  lst_cand_t expected       [$];
+  int        done_expected  [$];
+  int        drops_expected;
+  int        drops_seen;
+  int        cands_seen;
+  int        found_layers;
+  int        ties_seen;
+
+  function automatic string cand_text(input lst_cand_t c);
+    string text;
+    text = $sformatf("seed %0d road %0d mask %06b", c.seed_idx, c.road, c.mask);
+    for (int l = 0; l < LAYERS; l++) begin
+      text = {text, $sformatf(" L%0d id %0d phi %0d z %0d", l + 1, c.id[l], c.phi[l], c.z[l])};
+    end
+    return text;
+  endfunction
+
+  // Counts projection layers where two inside hits share the best residual
+  function automatic int tie_count(input lst_trip_t t);
+    int count;
+    count = 0;
+    for (int k = 0; k < 3; k++) begin
+      longint phi_pred;
+      longint z_pred;
+      longint pb;
+      longint best;
+      int at_best;
+      int layer;
+      layer = layer_index(ENGINE, 3 + k);
+      phi_pred = predict_phi(tab.proj[k].pred, t.par);
+      z_pred = predict_z(tab.proj[k].pred, t.par);
+      pb = (phi_pred - longint'(tab.ing[layer].phi_low)) >>> tab.ing[layer].shift;
+      best = -1;
+      at_best = 0;
+      foreach (lists[k][i]) begin
+        longint dphi;
+        longint dz;
+        if (longint'(lists[k][i].bin) >= pb - longint'(tab.proj[k].bin_range)
+            && longint'(lists[k][i].bin) <= pb + longint'(tab.proj[k].bin_range)) begin
+          dphi = longint'(lists[k][i].phi) - phi_pred;
+          dz   = longint'(lists[k][i].z) - z_pred;
+          if (dphi < 0) dphi = -dphi;
+          if (dz < 0) dz = -dz;
+          if (dphi <= longint'(tab.proj[k].win_phi) && dz <= longint'(tab.proj[k].win_z)) begin
+            if (best < 0 || dphi < best) begin
+              best = dphi;
+              at_best = 1;
+            end else if (dphi == best) begin
+              at_best++;
+            end
+          end
+        end
+      end
+      if (at_best > 1) count++;
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (in_valid && in_ready) begin
+        if (!in.none) begin
+          lst_cand_t c;
+          if (project_triplet(CFG, tab, ENGINE, in, lists, c)) expected.push_back(c);
+          else drops_expected++;
+          ties_seen += tie_count(in);
+        end
+        if (in.last) done_expected.push_back(int'(in.seed_idx));
+      end
+      if (out_valid && out_ready) begin
+        if (expected.size() == 0) begin
+          check(1'b0, $sformatf("unexpected candidate %s", cand_text(out)));
+        end else begin
+          lst_cand_t want;
+          want = expected.pop_front();
+          check(out == want, $sformatf("candidate %s, expected %s", cand_text(out), cand_text(want)
+                ));
+          for (int l = 0; l < LAYERS; l++) found_layers += int'(out.mask[l]);
+        end
+        cands_seen++;
+      end
+      if (minhit_drop) drops_seen++;
+      if (seed_done) begin
+        if (done_expected.size() == 0) begin
+          check(1'b0, $sformatf("unexpected completion of seed %0d", seed_done_idx));
+        end else begin
+          int want;
+          want = done_expected.pop_front();
+          check(int'(seed_done_idx) == want, $sformatf(
+                "seed %0d completed, %0d expected", seed_done_idx, want));
+          // Its candidates must be out already, the one leaving now included
+          foreach (expected[i]) begin
+            if (int'(expected[i].seed_idx) == want && !(i == 0 && out_valid && out_ready)) begin
+              check(1'b0, $sformatf("seed %0d completed cands_before_edges its candidates", want));
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  int valid_percent;
+  int ready_percent;
+
+  always @(negedge clk) begin
+    out_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  function automatic int random_int(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  // Hits binned as the layer's binning table says; phi on a coarse grid so
+  // that equal residuals are common
+  function automatic hit_list_t random_layer(input int count, input int layer, input int phi_lo,
+                                             input int phi_hi, input int grid);
+    hit_list_t hits;
+    for (int i = 0; i < count; i++) begin
+      lst_hit_t h;
+      int phi;
+      int top;
+      // Keep every hit inside the layer window, as ingest does
+      top = int'(tab.ing[layer].phi_low) + (BINS << tab.ing[layer].shift) - 1;
+      phi = random_int(phi_lo, phi_hi) / grid * grid;
+      if (phi < int'(tab.ing[layer].phi_low)) phi = int'(tab.ing[layer].phi_low);
+      if (phi > top) phi = top;
+      h.id  = hit_id_t'(i);
+      h.phi = phi_t'(phi);
+      h.bin = bin_t'((phi - int'(tab.ing[layer].phi_low)) >> tab.ing[layer].shift);
+      h.z   = z_t'(random_int(-400, 400));
+      hits.push_back(h);
+    end
+    return hits;
+  endfunction
+
+  function automatic void set_layers(input hit_list_t layer_hits[3]);
+    bitmap = '0;
+    for (int k = 0; k < 3; k++) begin
+      lists[k]  = layer_hits[k];
+      totals[k] = layer_hits[k].size();
+      for (int i = 0; i < HITS; i++)
+      hits[k][i] = (i < layer_hits[k].size()) ? layer_hits[k][i] : '0;
+      foreach (layer_hits[k][i]) bitmap[k][layer_hits[k][i].bin] = 1'b1;
+    end
+  endfunction
+
+  function automatic void random_tab();
+    tab = '0;
+    for (int k = 0; k < 3; k++) begin
+      int layer;
+      layer = layer_index(ENGINE, 3 + k);
+      tab.ing[layer].phi_low = phi_t'($urandom_range(300));
+      tab.ing[layer].phi_high = '1;
+      tab.ing[layer].shift = 3'($urandom_range(4, 2));
+      tab.proj[k].pred.c_curv = coef_t'(random_int(-2048, 2048));
+      tab.proj[k].pred.c_phi0 = coef_t'(4096);
+      tab.proj[k].pred.off_phi = 20'(random_int(-64, 64));
+      tab.proj[k].pred.c_z0 = coef_t'(4096);
+      tab.proj[k].pred.c_tanl = coef_t'(random_int(-4096, 4096));
+      tab.proj[k].pred.off_z = 16'(random_int(-50, 50));
+      tab.proj[k].bin_range = 3'($urandom_range(7));
+      tab.proj[k].win_phi = phi_t'($urandom_range(40));
+      tab.proj[k].win_z = 12'($urandom_range(400));
+    end
+    tab.min_hits = 3'($urandom_range(7));
+  endfunction
+
+  function automatic lst_trip_t random_trip(input int seed_idx, input bit last, input int phi_lo,
+                                            input int phi_hi);
+    lst_trip_t t;
+    t = '0;
+    t.seed_idx = cnt_t'(seed_idx);
+    t.road = ROAD_W'($urandom_range(127));
+    t.last = last;
+    t.hit_s = lst_hit_t'({$urandom, $urandom});
+    t.hit_x = lst_hit_t'({$urandom, $urandom});
+    t.hit_y = lst_hit_t'({$urandom, $urandom});
+    t.ka = bin_t'($urandom);
+    t.kb = bin_t'($urandom);
+    t.kc = bin_t'($urandom);
+    t.par.curv = par_t'(random_int(-200, 200));
+    t.par.phi0 = par_t'(random_int(phi_lo, phi_hi));
+    t.par.z0 = par_t'(random_int(-300, 300));
+    t.par.tanl = par_t'(random_int(-200, 200));
+    // Extreme parameters now and then, far outside every layer
+    if ($urandom_range(49) == 0) t.par.phi0 = par_t'(18'h1FFFF);
+    if ($urandom_range(49) == 0) t.par.phi0 = par_t'(18'h20000);
+    return t;
+  endfunction
+
+  // Seed hits of one to five triplets, a closing item now and then
+  function automatic void add_seeds(ref lst_trip_t trips[$], input int seeds, input int phi_lo,
+                                    input int phi_hi);
+    for (int s = 0; s < seeds; s++) begin
+      int count;
+      count = $urandom_range(5, 1);
+      for (int i = 0; i < count; i++) begin
+        trips.push_back(random_trip(s, i == count - 1, phi_lo, phi_hi));
+      end
+      if ($urandom_range(5) == 0) begin
+        lst_trip_t closing;
+        trips[trips.size()-1].last = 1'b0;
+        closing = '0;
+        closing.seed_idx = cnt_t'(s);
+        closing.last = 1'b1;
+        closing.none = 1'b1;
+        trips.push_back(closing);
+      end
+    end
+  endfunction
+
+  task automatic send(input lst_trip_t trips[$]);
+    foreach (trips[i]) begin
+      @(negedge clk);
+      while ($urandom_range(
+          99
+      ) >= valid_percent) begin
+        in_valid = 1'b0;
+        @(negedge clk);
+      end
+      in_valid = 1'b1;
+      in = trips[i];
+      @(posedge clk);
+      while (!in_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  task automatic drain(input string phase);
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      quiet = (expected.size() == 0 && done_expected.size() == 0) ? quiet + 1 : 0;
+    end
+    check(expected.size() == 0, $sformatf("%s: %0d candidates missing", phase, expected.size()));
+    check(done_expected.size() == 0, $sformatf(
+          "%s: %0d completions missing", phase, done_expected.size()));
+    check(drops_seen == drops_expected, $sformatf(
+          "%s: %0d drops, %0d expected", phase, drops_seen, drops_expected));
+    check(store_errors[0] == 0 && store_errors[1] == 0 && store_errors[2] == 0, $sformatf(
+          "%s: the store model saw a bad request", phase));
+  endtask
+
+  task automatic phase_run(input string phase, input int seeds, input int count, input int phi_lo,
+                           input int phi_hi, input int grid, input int trip_lo, input int trip_hi);
+    lst_trip_t trips[$];
+    hit_list_t layer_hits[3];
+    int cands_before;
+    int drops_before;
+    cands_before = cands_seen;
+    drops_before = drops_expected;
+    random_tab();
+    for (int k = 0; k < 3; k++) begin
+      layer_hits[k] = random_layer(count, layer_index(ENGINE, 3 + k), phi_lo, phi_hi, grid);
+    end
+    set_layers(layer_hits);
+    add_seeds(trips, seeds, trip_lo, trip_hi);
+    send(trips);
+    drain(phase);
+    $display("engine %0d %s: %0d candidates, %0d dropped", ENGINE, phase,
+             cands_seen - cands_before, drops_expected - drops_before);
+  endtask
+
+  initial begin
+    lst_trip_t trips[$];
+    hit_list_t empty[3];
+    rst_n = 1'b0;
+    flush = 1'b0;
+    in_valid = 1'b0;
+    in = '0;
+    tab = '0;
+    valid_percent = 70;
+    ready_percent = 70;
+    latency_min = 1;
+    latency_max = 6;
+    req_stall = 20;
+    rsp_stall = 20;
+    set_layers(empty);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Dense layers on a coarse grid, predictions inside
+    for (int round = 0; round < 8; round++) begin
+      phase_run("dense", 20, 100, 0, 1500, 4, 0, 1500);
+    end
+
+    // Layers filled up to their edges, predictions past both ends
+    for (int round = 0; round < 6; round++) begin
+      phase_run("edges", 20, 120, 0, 4400, 8, -200, 4700);
+    end
+
+    // Hits on few phi values, so equal residuals are frequent
+    for (int round = 0; round < 6; round++) begin
+      phase_run("ties", 20, 128, 600, 700, 16, 580, 720);
+    end
+
+    // Spans that reach bin 0 or bin 511 by their last bin only
+    begin
+      lst_trip_t some[$];
+      hit_list_t edge_hits[3];
+      int pbs[6];
+      int cands_before_edges;
+      pbs = '{-8, -7, -6, 517, 518, 519};
+      random_tab();
+      for (int k = 0; k < 3; k++) begin
+        int layer;
+        layer = layer_index(ENGINE, 3 + k);
+        tab.ing[layer].phi_low = phi_t'(100);
+        tab.ing[layer].shift = 3'd2;
+        tab.proj[k].pred.c_curv = '0;
+        tab.proj[k].pred.c_phi0 = coef_t'(4096);
+        tab.proj[k].pred.off_phi = '0;
+        tab.proj[k].bin_range = 3'd7;
+        tab.proj[k].win_phi = '1;
+        tab.proj[k].win_z = '1;
+        for (int i = 0; i < 8; i++) begin
+          lst_hit_t h;
+          h.id  = hit_id_t'(i);
+          h.bin = (i < 4) ? bin_t'(i) : bin_t'(511 - (i - 4));
+          h.phi = phi_t'(100 + 4 * int'(h.bin) + (i % 4));
+          h.z   = '0;
+          edge_hits[k].push_back(h);
+        end
+      end
+      tab.min_hits = 3'd4;
+      set_layers(edge_hits);
+      foreach (pbs[i]) begin
+        lst_trip_t t;
+        t = random_trip(i, 1'b1, 0, 10);
+        t.par.curv = '0;
+        t.par.phi0 = par_t'(100 + 4 * pbs[i] + int'($urandom_range(3)));
+        some.push_back(t);
+      end
+      cands_before_edges = cands_seen;
+      send(some);
+      drain("span_edges");
+      check(cands_seen - cands_before_edges == 4, $sformatf(
+            "span_edges: %0d candidates, 4 expected", cands_seen - cands_before_edges));
+    end
+
+    // Empty layers
+    begin
+      lst_trip_t some[$];
+      random_tab();
+      set_layers(empty);
+      add_seeds(some, 20, 0, 1000);
+      send(some);
+      drain("empty");
+    end
+
+    // Flush in mid-stream, then new work
+    random_tab();
+    for (int k = 0; k < 3; k++)
+    empty[k] = random_layer(100, layer_index(ENGINE, 3 + k), 0, 1500, 4);
+    set_layers(empty);
+    trips.delete();
+    add_seeds(trips, 30, 0, 1500);
+    fork
+      send(trips);
+      begin
+        repeat (50) @(posedge clk);
+        @(negedge clk);
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+        expected.delete();
+        done_expected.delete();
+        drops_expected = drops_seen;
+      end
+    join
+    drain("flush");
+
+    $display("engine %0d: %0d candidates, %0d layer hits, %0d ties, %0d drops", ENGINE, cands_seen,
+             found_layers, ties_seen, drops_seen);
+    check(ties_seen > 0, "no equal residuals were met");
+    check(drops_seen > 0, "no candidate was dropped for too few hits");
+    done = 1'b1;
+  end
+
+endmodule

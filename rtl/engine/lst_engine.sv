@@ -1,0 +1,575 @@
+// Seeding engine: seed loop, align, coinc, pse, expand, project and their FIFOs.
+module lst_engine
+  import lst_pkg::*;
+#(
+    parameter lst_cfg_t CFG    = CFG_DEFAULT,
+    parameter bit       ENGINE = 1'b0          // 0 A, 1 B
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // tables
+    input  lst_eng_tab_t tab_shadow,
+    input  ver_t         tab_shadow_version,
+    input  logic         tab_force,
+    output ver_t         tab_version,
+
+    // event control
+    input  logic       ev_start,
+    input  lst_evctx_t ev_ctx,
+    input  logic       ev_cut,
+    output logic       ev_done,
+
+    // seed list of the seed layer
+    input  cnt_t     seed_count,
+    output logic     seed_rd_en,
+    output hit_id_t  seed_rd_idx,
+    input  lst_hit_t seed_rd_hit,
+
+    // bitmaps: X, Y, then the three projection layers
+    input logic [4:0][CFG.bin_count-1:0] bitmap,
+
+    // bin readers in the same order
+    output logic       [4:0] rd_req_valid,
+    input  logic       [4:0] rd_req_ready,
+    output lst_rdreq_t [4:0] rd_req,
+    input  logic       [4:0] rd_rsp_valid,
+    output logic       [4:0] rd_rsp_ready,
+    input  lst_rdrsp_t [4:0] rd_rsp,
+
+    // candidates and markers to the fitter
+    output logic      out_valid,
+    input  logic      out_ready,
+    output lst_item_t out,
+
+    // a candidate dropped under the minimum hit count
+    output logic minhit_drop
+);
+
+  localparam int unsigned SEEDS = CFG.hit_count;
+  localparam int unsigned SEED_W = $clog2(SEEDS);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_START,
+    ST_RUN,
+    ST_PREFIX,
+    ST_END
+  } state_e;
+
+  typedef struct packed {
+    lst_seedctx_t              ctx;
+    logic [CFG.road_count-1:0] roads;
+  } vector_t;
+
+  // Candidate queue entry; a completion can ride with a candidate or alone
+  typedef struct packed {
+    logic      has_cand;
+    logic      done;
+    cnt_t      done_idx;
+    lst_cand_t cand;
+  } cand_entry_t;
+
+  // EVENT STATE
+  state_e                             state;
+  lst_evctx_t                         ctx;
+  logic                               skip;  // malformed or cut before start
+  logic                               cut_seen;
+  logic                               flush;
+  logic                               loop_arm;  // loads the seed count next cycle
+  logic                               loop_on;
+  logic                               loop_started;
+  cnt_t                               seed_total;
+  cnt_t                               seed_next;
+  cnt_t                               complete_count;
+  logic         [          SEEDS-1:0] done;
+  cnt_t                               end_prefix;
+  cnt_t                               lead_count;
+  logic         [         HALT_W-1:0] halt_count;
+  cnt_t                               noroad_count;
+  logic         [               15:0] loop_clock;
+  logic         [               15:0] loop_cycles;
+  logic                               loop_timed;
+  logic                               all_complete;
+  logic                               start_taken;
+  logic                               end_taken;
+
+  lst_eng_tab_t                       tab;
+  logic                               tab_load_force;
+
+  // SEED READ
+  logic                               pend_valid;
+  cnt_t                               pend_idx;
+  logic                               hold_valid;
+  lst_seed_t                          hold;
+  logic                               align_in_valid;
+  logic                               align_in_ready;
+  lst_seed_t                          align_in;
+  logic                               align_take;
+
+  // ALIGN AND COINC
+  logic                               align_out_valid;
+  logic                               align_out_ready;
+  lst_seedctx_t                       align_ctx;
+  logic         [CFG.window_size-1:0] win_x;
+  logic         [CFG.window_size-1:0] win_y;
+  logic                               coinc_out_valid;
+  logic                               coinc_out_ready;
+  lst_seedctx_t                       coinc_ctx;
+  logic         [ CFG.road_count-1:0] coinc_roads;
+  logic                               coinc_take;
+  logic                               noroad;
+
+  // ENCODER AND DOWNSTREAM
+  logic                               vec_in_ready;
+  logic                               vec_valid;
+  logic                               vec_ready;
+  vector_t                            vec_in;
+  vector_t                            vec;
+  logic                               pse_out_valid;
+  logic                               pse_out_ready;
+  lst_road_t                          pse_out;
+  logic                               halt;
+  logic                               road_valid;
+  logic                               road_ready;
+  lst_road_t                          road;
+  logic                               expand_out_valid;
+  logic                               expand_out_ready;
+  lst_trip_t                          expand_out;
+  logic                               trip_valid;
+  logic                               trip_ready;
+  lst_trip_t                          trip;
+  logic                               project_out_valid;
+  logic                               project_out_ready;
+  lst_cand_t                          project_out;
+  logic                               seed_done;
+  cnt_t                               seed_done_idx;
+  cand_entry_t                        cand_in;
+  logic                               cand_valid;
+  logic                               cand_pop;
+  cand_entry_t                        cand_head;
+  logic                               cand_leave;
+
+  // TABLES
+  // A forced load outside an event keeps every event under one version.
+  assign tab_load_force = tab_force && (state == ST_IDLE) && !ev_start;
+
+  lst_tab_reg #(
+      .T(lst_eng_tab_t)
+  ) u_tab (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .shadow        (tab_shadow),
+      .shadow_version(tab_shadow_version),
+      .boundary      (ev_start),
+      .event_version (ev_ctx.version),
+      .force_load    (tab_load_force),
+      .active        (tab),
+      .version       (tab_version)
+  );
+
+  // EVENT CONTROL
+  assign flush        = ev_cut && ((state == ST_START) || (state == ST_RUN));
+  assign start_taken  = (state == ST_START) && out_ready;
+  assign end_taken    = (state == ST_END) && out_ready;
+  assign all_complete = loop_started && (complete_count == seed_total);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state    <= ST_IDLE;
+      skip     <= 1'b0;
+      cut_seen <= 1'b0;
+      ev_done  <= 1'b0;
+    end else begin
+      ev_done <= end_taken;
+      case (state)
+        ST_IDLE: begin
+          if (ev_start) begin
+            state    <= ST_START;
+            skip     <= ev_ctx.malformed || ev_ctx.cut;
+            cut_seen <= 1'b0;
+          end
+        end
+        ST_START: begin
+          if (flush) cut_seen <= 1'b1;
+          if (start_taken) begin
+            if (skip) state <= ST_END;
+            else if (flush || cut_seen) state <= ST_PREFIX;
+            else state <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (flush) begin
+            cut_seen <= 1'b1;
+            state    <= ST_PREFIX;
+          end else if (all_complete) begin
+            state <= ST_END;
+          end
+        end
+        ST_PREFIX: state <= ST_END;
+        ST_END: if (end_taken) state <= ST_IDLE;
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE && ev_start) ctx <= ev_ctx;
+  end
+
+  // SEED LOOP
+  // A read is issued only when its hit will find the holding register
+  // free, so align can stall without a skid buffer in front of it.
+  assign align_in_valid = pend_valid || hold_valid;
+  assign align_in.seed_idx = hold_valid ? hold.seed_idx : pend_idx;
+  assign align_in.hit = hold_valid ? hold.hit : seed_rd_hit;
+  assign align_take = align_in_valid && align_in_ready;
+  assign seed_rd_en = loop_on && (seed_next < seed_total) && !flush
+      && !(align_in_valid && !align_take);
+  assign seed_rd_idx = hit_id_t'(seed_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_arm     <= 1'b0;
+      loop_on      <= 1'b0;
+      loop_started <= 1'b0;
+      seed_total   <= '0;
+      seed_next    <= '0;
+      pend_valid   <= 1'b0;
+      pend_idx     <= '0;
+      hold_valid   <= 1'b0;
+    end else if (flush) begin
+      loop_arm   <= 1'b0;
+      loop_on    <= 1'b0;
+      pend_valid <= 1'b0;
+      hold_valid <= 1'b0;
+    end else begin
+      if (state == ST_IDLE && ev_start) begin
+        loop_arm     <= !(ev_ctx.malformed || ev_ctx.cut);
+        loop_on      <= 1'b0;
+        loop_started <= 1'b0;
+        seed_next    <= '0;
+      end
+      if (loop_arm) begin
+        loop_arm     <= 1'b0;
+        loop_on      <= 1'b1;
+        loop_started <= 1'b1;
+        seed_total   <= seed_count;
+      end
+      if (seed_rd_en) seed_next <= seed_next + 1'b1;
+      if (loop_on && !seed_rd_en && (seed_next == seed_total)) loop_on <= 1'b0;
+      pend_valid <= seed_rd_en;
+      pend_idx   <= seed_next;
+      hold_valid <= align_in_valid && !align_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_valid && !hold_valid) begin
+      hold.seed_idx <= pend_idx;
+      hold.hit      <= seed_rd_hit;
+    end
+  end
+
+  // ALIGN, COINC
+  lst_align #(
+      .CFG(CFG)
+  ) u_align (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .tab      (tab.align),
+      .bitmap_x (bitmap[0]),
+      .bitmap_y (bitmap[1]),
+      .in_valid (align_in_valid),
+      .in_ready (align_in_ready),
+      .in_seed  (align_in),
+      .out_valid(align_out_valid),
+      .out_ready(align_out_ready),
+      .out_ctx  (align_ctx),
+      .win_x    (win_x),
+      .win_y    (win_y)
+  );
+
+  lst_coinc #(
+      .CFG(CFG)
+  ) u_coinc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .map      (tab.map),
+      .in_valid (align_out_valid),
+      .in_ready (align_out_ready),
+      .in_ctx   (align_ctx),
+      .win_x    (win_x),
+      .win_y    (win_y),
+      .out_valid(coinc_out_valid),
+      .out_ready(coinc_out_ready),
+      .out_ctx  (coinc_ctx),
+      .roads    (coinc_roads)
+  );
+
+  // Seed hits without a road end here
+  assign noroad          = (coinc_roads == '0);
+  assign coinc_out_ready = noroad || vec_in_ready;
+  assign coinc_take      = coinc_out_valid && coinc_out_ready;
+  assign vec_in.ctx      = coinc_ctx;
+  assign vec_in.roads    = coinc_roads;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // No queue in this unit needs its fill level
+  lst_fifo #(
+      .T    (vector_t),
+      .DEPTH(CFG.vec_fifo_depth)
+  ) u_vec_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (coinc_out_valid && !noroad),
+      .in_ready (vec_in_ready),
+      .in_data  (vec_in),
+      .out_valid(vec_valid),
+      .out_ready(vec_ready),
+      .out_data (vec),
+      .count    ()
+  );
+
+  // ENCODER
+  lst_pse #(
+      .CFG(CFG)
+  ) u_pse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (vec_valid),
+      .in_ready (vec_ready),
+      .in_ctx   (vec.ctx),
+      .in_roads (vec.roads),
+      .out_valid(pse_out_valid),
+      .out_ready(pse_out_ready),
+      .out      (pse_out),
+      .halt     (halt)
+  );
+
+  lst_fifo #(
+      .T    (lst_road_t),
+      .DEPTH(CFG.road_fifo_depth)
+  ) u_road_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (pse_out_valid),
+      .in_ready (pse_out_ready),
+      .in_data  (pse_out),
+      .out_valid(road_valid),
+      .out_ready(road_ready),
+      .out_data (road),
+      .count    ()
+  );
+
+  // EXPAND
+  lst_expand #(
+      .CFG   (CFG),
+      .ENGINE(ENGINE)
+  ) u_expand (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .tab         (tab),
+      .bitmap_x    (bitmap[0]),
+      .bitmap_y    (bitmap[1]),
+      .in_valid    (road_valid),
+      .in_ready    (road_ready),
+      .in          (road),
+      .rd_req_valid(rd_req_valid[1:0]),
+      .rd_req_ready(rd_req_ready[1:0]),
+      .rd_req      (rd_req[1:0]),
+      .rd_rsp_valid(rd_rsp_valid[1:0]),
+      .rd_rsp_ready(rd_rsp_ready[1:0]),
+      .rd_rsp      (rd_rsp[1:0]),
+      .out_valid   (expand_out_valid),
+      .out_ready   (expand_out_ready),
+      .out         (expand_out)
+  );
+
+  lst_fifo #(
+      .T    (lst_trip_t),
+      .DEPTH(CFG.seed_fifo_depth)
+  ) u_seed_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (expand_out_valid),
+      .in_ready (expand_out_ready),
+      .in_data  (expand_out),
+      .out_valid(trip_valid),
+      .out_ready(trip_ready),
+      .out_data (trip),
+      .count    ()
+  );
+
+  // PROJECT
+  lst_project #(
+      .CFG   (CFG),
+      .ENGINE(ENGINE)
+  ) u_project (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .tab          (tab),
+      .bitmap       (bitmap[4:2]),
+      .in_valid     (trip_valid),
+      .in_ready     (trip_ready),
+      .in           (trip),
+      .rd_req_valid (rd_req_valid[4:2]),
+      .rd_req_ready (rd_req_ready[4:2]),
+      .rd_req       (rd_req[4:2]),
+      .rd_rsp_valid (rd_rsp_valid[4:2]),
+      .rd_rsp_ready (rd_rsp_ready[4:2]),
+      .rd_rsp       (rd_rsp[4:2]),
+      .out_valid    (project_out_valid),
+      .out_ready    (project_out_ready),
+      .out          (project_out),
+      .seed_done    (seed_done),
+      .seed_done_idx(seed_done_idx),
+      .minhit_drop  (minhit_drop)
+  );
+
+  // A seed hit counts as complete only once its completion leaves this
+  // queue, so a cut never counts a candidate that it discards.
+  assign cand_in.has_cand = project_out_valid;
+  assign cand_in.done     = seed_done;
+  assign cand_in.done_idx = seed_done_idx;
+  assign cand_in.cand     = project_out;
+
+  lst_fifo #(
+      .T    (cand_entry_t),
+      .DEPTH(CFG.cand_fifo_depth)
+  ) u_cand_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (project_out_valid || seed_done),
+      .in_ready (project_out_ready),
+      .in_data  (cand_in),
+      .out_valid(cand_valid),
+      .out_ready(cand_pop),
+      .out_data (cand_head),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // OUTPUT
+  assign cand_pop   = (state == ST_RUN) && cand_valid && (!cand_head.has_cand || out_ready);
+  assign cand_leave = cand_pop && cand_head.done;
+
+  always_comb begin
+    out_valid = 1'b0;
+    out       = '0;
+    case (state)
+      ST_START: begin
+        out_valid    = 1'b1;
+        out.kind     = ITEM_START;
+        out.mark.ctx = ctx;
+      end
+      ST_RUN: begin
+        out_valid = cand_valid && cand_head.has_cand;
+        out.kind  = ITEM_CAND;
+        out.cand  = cand_head.cand;
+      end
+      ST_END: begin
+        out_valid                    = 1'b1;
+        out.kind                     = ITEM_END;
+        out.mark.ctx                 = ctx;
+        out.mark.prefix[ENGINE]      = end_prefix;
+        out.mark.seeds[ENGINE]       = seed_next;
+        out.mark.halts[ENGINE]       = halt_count;
+        out.mark.noroad[ENGINE]      = noroad_count;
+        out.mark.loop_cycles[ENGINE] = loop_cycles;
+        out.mark.flags.cut           = cut_seen;
+      end
+      default: ;
+    endcase
+  end
+
+  // COMPLETION AND COUNTERS
+  always_comb begin
+    lead_count = cnt_t'(SEEDS);
+    for (int i = SEEDS - 1; i >= 0; i--) begin
+      if (!done[i]) lead_count = cnt_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done           <= '0;
+      complete_count <= '0;
+      noroad_count   <= '0;
+      halt_count     <= '0;
+      loop_clock     <= '0;
+      loop_cycles    <= '0;
+      loop_timed     <= 1'b0;
+      end_prefix     <= '0;
+    end else if (state == ST_IDLE) begin
+      if (ev_start) begin
+        done           <= '0;
+        complete_count <= '0;
+        noroad_count   <= '0;
+        halt_count     <= '0;
+        loop_clock     <= '0;
+        loop_cycles    <= '0;
+        loop_timed     <= 1'b0;
+        end_prefix     <= '0;
+      end
+    end else begin
+      if (coinc_take && noroad) begin
+        done[SEED_W'(coinc_ctx.seed.seed_idx)] <= 1'b1;
+        noroad_count <= noroad_count + 1'b1;
+      end
+      if (cand_leave) done[SEED_W'(cand_head.done_idx)] <= 1'b1;
+      complete_count <= complete_count + cnt_t'(coinc_take && noroad) + cnt_t'(cand_leave);
+      if (halt) halt_count <= halt_count + 1'b1;
+
+      // Loop time runs from the first seed read to the last seed leaving coinc
+      if ((seed_rd_en || seed_next != '0) && !loop_timed && loop_clock != '1) begin
+        loop_clock <= loop_clock + 1'b1;
+      end
+      if (coinc_take && !loop_timed && (coinc_ctx.seed.seed_idx + 1'b1 == seed_total)) begin
+        loop_timed  <= 1'b1;
+        loop_cycles <= loop_clock;
+      end
+      if (flush && !loop_timed) begin
+        loop_timed  <= 1'b1;
+        loop_cycles <= loop_clock;
+      end
+
+      if (state == ST_RUN && all_complete) end_prefix <= seed_total;
+      if (state == ST_PREFIX) end_prefix <= lead_count;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_start |-> state == ST_IDLE);
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out
+  ));
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_leave |-> !done[SEED_W'(cand_head.done_idx)]);
+  a_noroad_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coinc_take && noroad |-> !done[SEED_W'(coinc_ctx.seed.seed_idx)]);
+  a_hold_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pend_valid && hold_valid));
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_done |=> !ev_done);
+  a_complete_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_started |-> complete_count <= seed_total);
+`endif
+
+endmodule
