@@ -24,11 +24,11 @@ module lst_ram_1r1w #(
     for (genvar p = 0; p < PARTS; p++) begin : g_part
       fakeregfile_128x64 u_macro (
           .rclk     (clk),
-          .ren_in   (re && ((raddr >> 7) == AW'(p))),
+          .ren_in   (re && ((32'(raddr) >> 7) == 32'(p))),
           .raddr_in (raddr[6:0]),
           .rdata_out(part_rdata[p]),
           .wclk     (clk),
-          .wen_in   (we && ((waddr >> 7) == AW'(p))),
+          .wen_in   (we && ((32'(waddr) >> 7) == 32'(p))),
           .waddr_in (waddr[6:0]),
           .wdata_in (wdata),
           .wmask_in ('1)
@@ -39,7 +39,7 @@ module lst_ram_1r1w #(
       if (re) raddr_q <= raddr;
     end
 
-    assign rdata = part_rdata[raddr_q>>7];
+    assign rdata = part_rdata[32'(raddr_q)>>7];
   end else begin : g_flops
     if (BITS > 4096) begin : g_no_macro
       $error("lst_ram_1r1w: no macro for this shape");

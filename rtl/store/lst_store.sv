@@ -520,8 +520,9 @@ module lst_store
     a_req_km1_set : assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[r] && rd_req[r].rd_km1 |->
         (rd_req[r].bin != '0) && bitmap[bin_index_t'(rd_req[r].bin) - 1'b1]);
+    // A cut drops proc_valid in its flush cycle, where the request is discarded
     a_req_in_proc : assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[r] |-> proc_valid);
+      rd_req_valid[r] && !rd_flush |-> proc_valid);
     a_req_stable : assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[r] && !rd_req_ready[r] && !rd_flush |=>
         rd_flush || (rd_req_valid[r] && $stable(rd_req[r])));
