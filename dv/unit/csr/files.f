@@ -1,0 +1,4 @@
+--timescale 1ns/1ps
+../../../rtl/pkg/lst_pkg.sv
+../../../rtl/csr/lst_csr.sv
+tb_csr.sv

@@ -1,0 +1,28 @@
+pkg/lst_pkg.sv
+common/lst_fifo.sv
+common/lst_rr_arb.sv
+common/lst_ram_sp.sv
+common/lst_ram_1r1w.sv
+common/lst_reset_sync.sv
+common/lst_tab_reg.sv
+macro/fakeram7_128x64.sv
+macro/fakeram7_64x256.sv
+macro/fakeregfile_128x64.sv
+ingest/lst_ingest.sv
+store/lst_store.sv
+evseq/lst_evseq.sv
+engine/lst_shifter.sv
+engine/lst_align.sv
+engine/lst_coinc.sv
+engine/lst_pse.sv
+engine/lst_expand.sv
+engine/lst_project.sv
+engine/lst_engine.sv
+back/lst_fit_resid.sv
+back/lst_fit_update.sv
+back/lst_fit_chi.sv
+back/lst_fit.sv
+back/lst_dedup.sv
+back/lst_egress.sv
+csr/lst_csr.sv
+lst_top.sv
