@@ -23,7 +23,7 @@ test_dir    = $(if $(filter top,$1),dv/tb,dv/unit/$1)
 SBY_FILES  := $(wildcard dv/formal/*/*.sby)
 PROOFS     := $(patsubst dv/formal/%.sby,%,$(SBY_FILES))
 
-.PHONY: all lint lint-default lint-minimal elab test formal clean FORCE
+.PHONY: all lint lint-default lint-minimal elab test formal mutants clean FORCE
 
 all: lint elab test
 
@@ -135,6 +135,20 @@ $(BUILD)/formal/%.result: FORCE
 	else \
 	  echo "FAIL $*" > $@; echo "$*: see $(BUILD)/formal/$*.log"; \
 	fi
+
+# MUTANTS
+# Each row of the mutant table is applied to its own copy of rtl/ and dv/
+# and run against the test it names. MUTANTS picks rows by id or unit.
+MUTANTS      ?=
+MUTANT_TABLE ?= dv/mutants/table.tsv
+MUTANT_JOBS  ?= 2
+
+mutants:
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
+	  --vjobs $(VJOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS)
+
+# SYNTHESIS AND LAYOUT (outside CI)
+include syn/Makefile.inc
 
 clean:
 	rm -rf $(BUILD)

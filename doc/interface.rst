@@ -635,10 +635,15 @@ Control and status
      - bit 0 fitter, bit 1 R-z filter, bit 2 duplicate removal, bits 31:16
        bins per layer
 
+A read returns the register's value in the cycle before the access phase.
+A clear of the counters wins over an update in the same cycle. The drop
+totals count one cycle after the drop.
+
 ``FIT_CMD`` with bit 16 writes the twelve staging words to row (set,
 parameter) of the inactive bank, the bank other than STATUS bit 3. With bit
 17 it reads that row into the staging words. Busy clears within 4 cycles. A
-``FIT_CMD`` write is refused while the shadow is protected.
+``FIT_CMD`` write is refused while the shadow is protected, and a
+``FIT_STAGE`` write while the command is busy. Bits 16 and 17 read as 0.
 
 Counters
 ~~~~~~~~
