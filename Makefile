@@ -115,6 +115,9 @@ $(BUILD)/test/%/results: FORCE
 	wait; \
 	while read -r run args; do cat $$out/$$run.result >> $$out/results; done < $$out/runs
 
+# COVERAGE (outside CI)
+include dv/cover/coverage.mk
+
 # FORMAL
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOFS)))
 	@pass=0; fail=0; \
