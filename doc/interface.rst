@@ -183,6 +183,10 @@ Each layer accepts or rejects each header it receives.
   that is one that the new tag is ahead of by 1 to 127. Headers of one cycle
   on several layers are taken in layer order 1 to 6.
 
+A header is also rejected when it would open a fifth event waiting to
+start, and when it carries the owning tag of a buffer for which its layer
+has already taken a header (which only a resynchronization can produce).
+
 A rejected header and every word after it, up to the next accepted header,
 are discarded and counted as framing drops. A rejected header does not
 change ``last``. The word that makes an event malformed is not
@@ -204,8 +208,8 @@ Event sequencing
 Each buffer is free or owned by one tag. The first accepted header of a tag
 takes its buffer. If an older tag owned it, that event is cut. An event is
 filled when all six layers have closed it, each with a trailer or as
-malformed. A layer whose trailer or malformed close belongs to a tag that no
-longer owns the buffer does not count.
+malformed. A layer's close counts only if that layer opened the current owner of the
+buffer.
 
 Events are processed and output in the order in which their first headers
 were accepted. Event k starts when all of these hold:

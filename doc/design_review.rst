@@ -1,0 +1,133 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by readers who had no
+part in it and got only the requirements and the plan. They worked concrete
+cases through it and reported faults they could show. A second review of the
+plan found six more cases. The table keeps each fault that held, with its
+fix and the test or run that covers it. The "Covered by" column names the
+make target and test. Where that test is not yet in the suite, the entry says
+so and the known-issues list in the README carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1. With the documents' 0.7 GeV/c map (about 53 roads) at 48 hits per
+       layer, about 4 fake roads fire per seed hit. That is about 210 roads
+       per engine and event against one road per cycle, and expand asking for
+       every mask bin overloads layer 1's store.
+     - high
+     - The sample's map starts at 2 GeV/c (about one fake road per seed hit).
+       Layers 4 to 6 use 4 mm bins so that layer 3 sets the sector. Expand
+       reads only occupied bins and pairs adjacent ones into one read. The
+       vector FIFO is sized from the budget.
+     - ``make test``: the 2,000-event sample (period, truncation, loop rate).
+   * - R2. Dedup emits one track per cycle, but a 64-bit buffer takes one of
+       the three track words per cycle, so a 20-track event loses about 13
+       tracks.
+     - high
+     - One track per buffer row, three 64-bit banks written together. The
+       read side serializes.
+     - ``make test``: egress unit test, back-to-back 20-track events.
+   * - R3. A full event k, an empty k+1 and a light k+2 at the event period
+       overrun the two dedup buffers and mix k+2's candidates into k+1.
+     - high
+     - Processing of k starts only after dedup has finished emitting k-2.
+     - ``make test``: event sequencer unit test (start condition).
+   * - R4. A repeated or old header selects the buffer that the engines are
+       reading, clears its bitmap and writes its SRAMs during reads.
+     - high
+     - A header is accepted only inside the tag window and only when its
+       buffer is free, held by the same tag or held by an older one. Other
+       headers and their words are discarded and counted.
+     - ``make test``: ingest and sequencer unit test. ``make formal``: fill
+       and processing buffers never meet.
+   * - R5. A commit applied at the processing start of k reached k-1's
+       candidates still in the fitter and dedup. Ingest binning had no
+       shadow, and a coefficient row written in several APB writes could be
+       read half written.
+     - medium
+     - A commit binds to the first event none of whose headers had arrived.
+       Each stage switches when that event reaches it, through an in-band
+       marker downstream. The shadow is protected while the commit is in
+       flight. The fit coefficients have a shadow bank.
+     - ``make test``: register unit test, sequencer unit test (binding).
+   * - R6. With one reader owning a store until its chain ends, A's expand
+       can hold layer 1 while B's expand holds layer 4, each waiting on the
+       other's projection. Nothing moves until a later header cuts the event.
+     - high
+     - Each bank serves one hit per cycle, alternating between readers that
+       can take a hit. A reader that cannot take one loses its turn.
+     - ``make test``: store unit test with a stalled reader.
+   * - R7. A 7-bit count wraps at 128 hits in one bin, which then reads back
+       empty.
+     - medium
+     - The count field holds the count minus one.
+     - ``make test``: store unit test, 128 hits in one bin.
+   * - R8. With a full dedup buffer, which candidates were dropped depended
+       on the fitter's arbitration, and with a full egress buffer a later
+       track could fit after an earlier one was dropped. A model could not
+       reproduce either.
+     - medium
+     - A candidate that finds no room ends its engine's prefix at its seed
+       hit. Once egress drops a track it drops the rest of the event's
+       tracks, and the trailer gives the count.
+     - ``make test``: dedup and egress unit tests (overflow).
+   * - R9. A whole engine at 256 bins and 64 roads is 65,000 to 110,000 cells,
+       too large for one layout run. Four independent muxes per road make the
+       coincidence about 65,000 cells alone.
+     - medium
+     - Layout runs unit by unit. Coincidence uses one 4-bit slice select per
+       road and layer.
+     - ``make pnr`` (not yet run).
+   * - S1. A commit that changes only the road map also swapped the fit
+       banks, moving the fitter to an unwritten or stale bank with no flag.
+     - high
+     - The commit register has a fit-bank bit. The banks swap only when it
+       is set. Software writes the whole inactive bank before setting it.
+     - ``make test``: register unit test (fit-bank bit), fit unit test.
+   * - S2. A commit bound to an event that is then malformed or cut before it
+       starts was never seen by the engines, so the next event ran with new
+       binning and old alignment. The commit could also stay pending and keep
+       the shadow protected.
+     - high
+     - Each event carries its table version. Each stage switches at the
+       first event it handles whose version differs from its own, whether or
+       not the bound event reached it.
+     - ``make test``: sequencer unit test (commit bound to a malformed event).
+   * - S3. One corrupted header tag 65 ahead was accepted and made the layer
+       reject the next 64 good events. A link back after a long outage was
+       rejected in the same way.
+     - high
+     - A header passes only 1 to 4 tags ahead. A header outside that window
+       is discarded without changing the last tag, and two consecutive tags
+       resynchronize the link.
+     - ``make test``: ingest unit test (corrupted tag, long outage).
+   * - S4. Dedup switched its threshold at the next event's start marker,
+       which can arrive while it still emits the previous event, so the rest
+       of that event used the new threshold.
+     - medium
+     - The threshold and version are latched with each dedup event buffer at
+       its start marker.
+     - ``make test``: dedup unit test (threshold latched per buffer).
+   * - S5. With "discarded if another kept one ranks before it", a discarded
+       candidate M could discard a real track Q that shares no hit with any
+       reported track. The rule could also be read as survivors only, so the
+       model and the design could differ.
+     - medium
+     - Only kept candidates discard others. Survival is decided in rank
+       order, then the kept candidates are output in output order.
+     - ``make test``: dedup unit test (the P, M, Q case).
+   * - S6. An egress buffer of 130 rows with a sink stalled for one event
+       period from the header of a 128-track event has no room for the next
+       event, which is dropped or truncated.
+     - high
+     - The buffer holds 384 tracks, more than two events at the candidate cap
+       with their headers and trailers.
+     - ``make test``: egress unit test (216-cycle stall after a 128-track
+       event).

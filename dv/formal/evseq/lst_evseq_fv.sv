@@ -1,0 +1,139 @@
+// Proof harness of the six ingest units and the event sequencer on free links.
+module lst_evseq_fv
+  import lst_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic         [LAYERS-1:0]       s_tvalid,
+    input logic         [LAYERS-1:0][63:0] s_tdata,
+    input lst_ing_tab_t [LAYERS-1:0]       tab_shadow,
+    input ver_t                            tab_shadow_version,
+    input logic                            tab_force,
+    input logic         [       1:0]       ev_done,
+    input logic                            ev_emitted,
+    input logic                            commit_pending,
+    input ver_t                            tab_version
+);
+
+  localparam lst_cfg_t CFG = CFG_FORMAL;
+
+  logic         [LAYERS-1:0] s_tready;
+  ver_t         [LAYERS-1:0] layer_version;
+  logic         [LAYERS-1:0] hdr_valid;
+  tag_t         [LAYERS-1:0] hdr_tag;
+  logic         [LAYERS-1:0] hdr_grant;
+  logic         [LAYERS-1:0] fill_valid;
+  lst_fill_t    [LAYERS-1:0] fill;
+  logic         [LAYERS-1:0] clear_valid;
+  logic         [LAYERS-1:0] clear_buf;
+  logic         [LAYERS-1:0] evt_valid;
+  lst_ing_evt_t [LAYERS-1:0] evt;
+  logic         [LAYERS-1:0] window_drop;
+  logic         [LAYERS-1:0] frame_drop;
+  ver_t         [       1:0] buf_version;
+  logic                      proc_valid;
+  logic                      proc_buf;
+  logic                      rd_flush;
+  logic                      ev_start;
+  lst_evctx_t                ev_ctx;
+  logic                      ev_cut;
+  logic                      commit_bind;
+  logic                      idle;
+
+  for (genvar j = 0; j < LAYERS; j++) begin : g_layer
+    lst_ingest #(
+        .CFG  (CFG),
+        .LAYER(j)
+    ) u_ingest (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_tvalid          (s_tvalid[j]),
+        .s_tready          (s_tready[j]),
+        .s_tdata           (s_tdata[j]),
+        .tab_shadow        (tab_shadow[j]),
+        .tab_shadow_version(tab_shadow_version),
+        .tab_force         (tab_force),
+        .tab_version       (layer_version[j]),
+        .buf_version       (buf_version),
+        .hdr_valid         (hdr_valid[j]),
+        .hdr_tag           (hdr_tag[j]),
+        .hdr_grant         (hdr_grant[j]),
+        .fill_valid        (fill_valid[j]),
+        .fill              (fill[j]),
+        .clear_valid       (clear_valid[j]),
+        .clear_buf         (clear_buf[j]),
+        .evt_valid         (evt_valid[j]),
+        .evt               (evt[j]),
+        .window_drop       (window_drop[j]),
+        .frame_drop        (frame_drop[j])
+    );
+  end
+
+  lst_evseq #(
+      .CFG(CFG)
+  ) u_evseq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_valid     (hdr_valid),
+      .hdr_tag       (hdr_tag),
+      .hdr_grant     (hdr_grant),
+      .evt_valid     (evt_valid),
+      .evt           (evt),
+      .buf_version   (buf_version),
+      .proc_valid    (proc_valid),
+      .proc_buf      (proc_buf),
+      .rd_flush      (rd_flush),
+      .ev_start      (ev_start),
+      .ev_ctx        (ev_ctx),
+      .ev_cut        (ev_cut),
+      .ev_done       (ev_done),
+      .ev_emitted    (ev_emitted),
+      .commit_pending(commit_pending),
+      .tab_version   (tab_version),
+      .commit_bind   (commit_bind),
+      .idle          (idle)
+  );
+
+  // START IN RESET
+  logic started_up = 1'b0;
+
+  always_ff @(posedge clk) started_up <= 1'b1;
+
+  always_comb begin
+    if (!started_up) assume (!rst_n);
+  end
+
+  // ENGINE AND OUTPUT PROTOCOL
+  // Each engine releases a started event once, at any time after its start.
+  // The output stage finishes events in order, at any time after their start.
+  logic [1:0] engine_busy;
+  logic [1:0] emit_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_busy <= '0;
+      emit_owed   <= '0;
+    end else begin
+      engine_busy <= (engine_busy | {2{ev_start}}) & ~ev_done;
+      emit_owed   <= emit_owed + {1'b0, ev_start} - {1'b0, ev_emitted};
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume ((ev_done & ~(engine_busy |{2{ev_start}})) == '0);
+      assume (!ev_emitted || (emit_owed != '0));
+    end
+  end
+
+  // FILL AND PROCESS BUFFERS APART
+  always_comb begin
+    if (rst_n) begin
+      for (int j = 0; j < LAYERS; j++) begin
+        assert (!(fill_valid[j] && proc_valid && (fill[j].buf_sel == proc_buf)));
+        assert (!(clear_valid[j] && proc_valid && (clear_buf[j] == proc_buf)));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1347 @@
+// Testbench of the six ingest units and the event sequencer against a behavioral model.
+module tb_evseq;
+  import lst_pkg::*;
+
+  localparam lst_cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned QUEUE_DEPTH = 4;  // events waiting to start
+  localparam int WATCHDOG = 200_000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // DEVICE UNDER TEST
+  logic         [LAYERS-1:0]       s_tvalid;
+  logic         [LAYERS-1:0]       s_tready;
+  logic         [LAYERS-1:0][63:0] s_tdata;
+  ver_t         [LAYERS-1:0]       layer_version;
+  logic         [LAYERS-1:0]       hdr_valid;
+  tag_t         [LAYERS-1:0]       hdr_tag;
+  logic         [LAYERS-1:0]       hdr_grant;
+  logic         [LAYERS-1:0]       fill_valid;
+  lst_fill_t    [LAYERS-1:0]       fill;
+  logic         [LAYERS-1:0]       clear_valid;
+  logic         [LAYERS-1:0]       clear_buf;
+  logic         [LAYERS-1:0]       evt_valid;
+  lst_ing_evt_t [LAYERS-1:0]       evt;
+  logic         [LAYERS-1:0]       window_drop;
+  logic         [LAYERS-1:0]       frame_drop;
+  ver_t         [       1:0]       buf_version;
+  logic                            proc_valid;
+  logic                            proc_buf;
+  logic                            rd_flush;
+  logic                            ev_start;
+  lst_evctx_t                      ev_ctx;
+  logic                            ev_cut;
+  logic         [       1:0]       ev_done;
+  logic                            ev_emitted;
+  logic                            commit_bind;
+  logic                            idle;
+
+  // register block stub
+  lst_ing_tab_t [LAYERS-1:0]       shadow;
+  ver_t                            tab_version;
+  ver_t                            shadow_version;
+  logic                            commit_pending;
+  logic                            commit_req;
+  logic                            tab_force;
+
+  for (genvar j = 0; j < LAYERS; j++) begin : g_layer
+    lst_ingest #(
+        .CFG  (CFG),
+        .LAYER(j)
+    ) u_ingest (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_tvalid          (s_tvalid[j]),
+        .s_tready          (s_tready[j]),
+        .s_tdata           (s_tdata[j]),
+        .tab_shadow        (shadow[j]),
+        .tab_shadow_version(shadow_version),
+        .tab_force         (tab_force),
+        .tab_version       (layer_version[j]),
+        .buf_version       (buf_version),
+        .hdr_valid         (hdr_valid[j]),
+        .hdr_tag           (hdr_tag[j]),
+        .hdr_grant         (hdr_grant[j]),
+        .fill_valid        (fill_valid[j]),
+        .fill              (fill[j]),
+        .clear_valid       (clear_valid[j]),
+        .clear_buf         (clear_buf[j]),
+        .evt_valid         (evt_valid[j]),
+        .evt               (evt[j]),
+        .window_drop       (window_drop[j]),
+        .frame_drop        (frame_drop[j])
+    );
+  end
+
+  lst_evseq #(
+      .CFG(CFG)
+  ) u_evseq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_valid     (hdr_valid),
+      .hdr_tag       (hdr_tag),
+      .hdr_grant     (hdr_grant),
+      .evt_valid     (evt_valid),
+      .evt           (evt),
+      .buf_version   (buf_version),
+      .proc_valid    (proc_valid),
+      .proc_buf      (proc_buf),
+      .rd_flush      (rd_flush),
+      .ev_start      (ev_start),
+      .ev_ctx        (ev_ctx),
+      .ev_cut        (ev_cut),
+      .ev_done       (ev_done),
+      .ev_emitted    (ev_emitted),
+      .commit_pending(commit_pending),
+      .tab_version   (tab_version),
+      .commit_bind   (commit_bind),
+      .idle          (idle)
+  );
+
+  // REGISTER BLOCK STUB
+  // The commit is pending from the cycle after the request and binds to
+  // the first event created while pending, or applies at once when idle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_version    <= '0;
+      commit_pending <= 1'b0;
+    end else begin
+      if (commit_pending && (commit_bind || tab_force)) begin
+        tab_version    <= tab_version + 1'b1;
+        commit_pending <= 1'b0;
+      end
+      if (commit_req) commit_pending <= 1'b1;
+    end
+  end
+
+  assign tab_force      = commit_pending && idle;
+  assign shadow_version = tab_version + ver_t'(commit_pending);
+
+  // BUFFER EXCLUSION
+  for (genvar j = 0; j < LAYERS; j++) begin : g_exclusion
+    a_fill_not_proc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(fill_valid[j] && proc_valid && (fill[j].buf_sel == proc_buf)));
+    a_clear_not_proc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(clear_valid[j] && proc_valid && (clear_buf[j] == proc_buf)));
+  end
+
+  // BEHAVIORAL MODEL
+  class event_c;
+    tag_t              tag     = '0;
+    ver_t              version = '0;
+    logic              buf_sel = 1'b0;
+    bit                cut;
+    bit   [LAYERS-1:0] joined;
+    bit   [LAYERS-1:0] closed;
+    bit   [LAYERS-1:0] bad;
+    bit   [LAYERS-1:0] trunc;
+    cnt_t [LAYERS-1:0] hits    = '0;  // layers that never close report 0
+
+    function lst_evctx_t context_of();
+      lst_evctx_t c;
+      c.tag         = tag;
+      c.version     = version;
+      c.buf_sel     = buf_sel;
+      c.malformed   = (bad != '0);
+      c.cut         = cut;
+      c.layer_bad   = bad;
+      c.layer_trunc = trunc;
+      c.hits        = hits;
+      return c;
+    endfunction
+  endclass
+
+  class events_model;
+    // layer state
+    bit                        layer_open                                                  [LAYERS];
+    tag_t                      layer_tag                                                   [LAYERS];
+    int                        layer_hits                                                  [LAYERS];
+    bit                        layer_trunc                                                 [LAYERS];
+    bit                        layer_seen                                                  [LAYERS];
+    tag_t                      layer_last                                                  [LAYERS];
+    bit                        layer_rej_valid                                             [LAYERS];
+    tag_t                      layer_rej_tag                                               [LAYERS];
+    lst_ing_tab_t              layer_tab                                                   [LAYERS];
+    ver_t                      layer_ver                                                   [LAYERS];
+
+    // sequencer state
+    event_c                    owner                                                       [     2];
+    event_c                    order                                                       [     $];
+    event_c                    running;
+    bit           [       1:0] engine_open;
+    int                        emit_open;
+
+    // inputs of one cycle
+    bit                        in_valid                                                    [LAYERS];
+    logic         [      63:0] in_word                                                     [LAYERS];
+    bit           [       1:0] in_done;
+    bit                        in_emitted;
+    ver_t                      in_tab_version;
+    bit                        in_pending;
+    bit                        in_force;
+    ver_t                      in_shadow_version;
+    lst_ing_tab_t              in_shadow                                                   [LAYERS];
+
+    // expected registered outputs
+    bit                        exp_fill_valid                                              [LAYERS];
+    lst_fill_t                 exp_fill                                                    [LAYERS];
+    bit                        exp_clear_valid                                             [LAYERS];
+    bit                        exp_clear_buf                                               [LAYERS];
+    bit                        exp_evt_valid                                               [LAYERS];
+    lst_ing_evt_t              exp_evt                                                     [LAYERS];
+    bit                        exp_window_drop                                             [LAYERS];
+    bit                        exp_frame_drop                                              [LAYERS];
+    bit                        exp_start;
+    lst_evctx_t                exp_ctx;
+    bit                        exp_cut;
+    bit                        start_due;  // the head starts at the end of this cycle
+
+    // expected outputs of the cycle of the step
+    bit           [LAYERS-1:0] exp_grant;
+    bit                        exp_bind;
+    bit                        exp_take;  // a header opened a new event
+    bit                        idle_before;  // nothing in flight at the start of the cycle
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int j = 0; j < LAYERS; j++) begin
+        layer_open[j]      = 0;
+        layer_tag[j]       = '0;
+        layer_hits[j]      = 0;
+        layer_trunc[j]     = 0;
+        layer_seen[j]      = 0;
+        layer_last[j]      = '0;
+        layer_rej_valid[j] = 0;
+        layer_rej_tag[j]   = '0;
+        layer_tab[j]       = '0;
+        layer_ver[j]       = '0;
+        exp_fill_valid[j]  = 0;
+        exp_fill[j]        = '0;
+        exp_clear_valid[j] = 0;
+        exp_clear_buf[j]   = 0;
+        exp_evt_valid[j]   = 0;
+        exp_evt[j]         = '0;
+        exp_window_drop[j] = 0;
+        exp_frame_drop[j]  = 0;
+        in_valid[j]        = 0;
+        in_word[j]         = '0;
+      end
+      owner[0] = null;
+      owner[1] = null;
+      order.delete();
+      running     = null;
+      engine_open = '0;
+      emit_open   = 0;
+      exp_start   = 0;
+      exp_ctx     = '0;
+      exp_cut     = 0;
+      exp_grant   = '0;
+      exp_bind    = 0;
+      exp_take    = 0;
+      idle_before = 1;
+    endfunction
+
+    function bit all_closed(event_c e);
+      return e.closed == '1;
+    endfunction
+
+    // Buffer check of a header that passed the tag check
+    function bit judge(int j, tag_t t);
+      event_c e = owner[t[0]];
+      tag_t   ahead;
+      if (e != null && e.tag == t) begin
+        if (e.joined[j]) return 0;
+        e.joined[j] = 1;
+        return 1;
+      end
+      if (e != null) begin
+        ahead = t - e.tag;
+        if (ahead[TAG_W-1]) return 0;
+      end
+      if (order.size() - int'(start_due) >= QUEUE_DEPTH) return 0;
+      if (e != null) begin
+        if (e == running) begin
+          exp_cut = 1;
+          running = null;
+        end else begin
+          e.cut = 1;
+        end
+      end
+      e           = new();
+      e.tag       = t;
+      e.version   = in_tab_version + ver_t'(in_pending);
+      e.buf_sel   = t[0];
+      e.joined[j] = 1;
+      owner[t[0]] = e;
+      order.push_back(e);
+      exp_bind = in_pending;
+      exp_take = 1;
+      return 1;
+    endfunction
+
+    function lst_ing_evt_t close_record(lst_ing_evt_e kind, int j);
+      lst_ing_evt_t r;
+      r.kind      = kind;
+      r.tag       = layer_tag[j];
+      r.hits      = cnt_t'(layer_hits[j]);
+      r.truncated = layer_trunc[j];
+      return r;
+    endfunction
+
+    function void step();
+      lst_ing_evt_t              closes     [LAYERS];
+      bit                        close_valid[LAYERS];
+      bit           [LAYERS-1:0] switched;
+      event_c                    head;
+      bit                        go;
+
+      for (int j = 0; j < LAYERS; j++) begin
+        close_valid[j]     = exp_evt_valid[j];
+        closes[j]          = exp_evt[j];
+        exp_fill_valid[j]  = 0;
+        exp_clear_valid[j] = 0;
+        exp_evt_valid[j]   = 0;
+        exp_window_drop[j] = 0;
+        exp_frame_drop[j]  = 0;
+      end
+      exp_start = 0;
+      exp_cut = 0;
+      exp_grant = '0;
+      exp_bind = 0;
+      exp_take = 0;
+      idle_before = is_idle();
+      switched = '0;
+
+      // The start is decided on the state at the beginning of the cycle
+      head = (order.size() > 0) ? order[0] : null;
+      go = head != null && (engine_open & ~in_done) == '0 &&
+          (emit_open - ((in_emitted && emit_open > 0) ? 1 : 0)) <= 1 &&
+          (head.cut || all_closed(head));
+
+      start_due = go;
+
+      // closes of the previous cycle
+      for (int j = 0; j < LAYERS; j++) begin
+        if (close_valid[j]) begin
+          event_c e = owner[closes[j].tag[0]];
+          if (e != null && e.tag == closes[j].tag && e.joined[j] && !e.closed[j]) begin
+            e.closed[j] = 1;
+            e.bad[j]    = (closes[j].kind == ING_ABORT);
+            e.trunc[j]  = closes[j].truncated;
+            e.hits[j]   = closes[j].hits;
+          end
+        end
+      end
+
+      // engine and output releases
+      engine_open = engine_open & ~in_done;
+      if (in_emitted && emit_open > 0) emit_open--;
+      if (running != null && engine_open == '0) begin
+        owner[running.buf_sel] = null;
+        running = null;
+      end
+
+      // words, layer by layer
+      for (int j = 0; j < LAYERS; j++) begin
+        lst_word_e kind;
+        tag_t      t;
+        phi_t      phi;
+        z_t        z;
+        tag_t      d;
+        bit        pass;
+        int        scaled;
+        if (!in_valid[j]) continue;
+        kind = lst_word_e'(in_word[j][63:62]);
+        t    = in_word[j][35:28];
+        z    = in_word[j][27:16];
+        phi  = in_word[j][15:0];
+        case (kind)
+          WORD_HEADER: begin
+            if (layer_open[j]) begin
+              exp_evt_valid[j] = 1;
+              exp_evt[j]       = close_record(ING_ABORT, j);
+              layer_open[j]    = 0;
+            end
+            d = t - layer_last[j];
+            pass = !layer_seen[j] || (d >= 1 && d <= 4) ||
+                (layer_rej_valid[j] && t == tag_t'(layer_rej_tag[j] + 8'd1));
+            if (pass && judge(j, t)) begin
+              exp_grant[j]       = 1;
+              layer_open[j]      = 1;
+              layer_tag[j]       = t;
+              layer_hits[j]      = 0;
+              layer_trunc[j]     = 0;
+              layer_seen[j]      = 1;
+              layer_last[j]      = t;
+              layer_rej_valid[j] = 0;
+              exp_clear_valid[j] = 1;
+              exp_clear_buf[j]   = t[0];
+              switched[j]        = 1;
+            end else begin
+              layer_rej_valid[j] = 1;
+              layer_rej_tag[j]   = t;
+              exp_frame_drop[j]  = 1;
+            end
+          end
+          WORD_HIT: begin
+            if (!layer_open[j]) begin
+              exp_frame_drop[j] = 1;
+            end else if (t != layer_tag[j]) begin
+              exp_evt_valid[j] = 1;
+              exp_evt[j]       = close_record(ING_ABORT, j);
+              layer_open[j]    = 0;
+            end else begin
+              scaled = (int'(phi) - int'(layer_tab[j].phi_low)) >>> layer_tab[j].shift;
+              if (phi < layer_tab[j].phi_low || phi > layer_tab[j].phi_high ||
+                  scaled >= int'(CFG.bin_count)) begin
+                exp_window_drop[j] = 1;
+              end else if (layer_hits[j] == int'(CFG.hit_count)) begin
+                layer_trunc[j] = 1;
+              end else begin
+                exp_fill_valid[j]   = 1;
+                exp_fill[j].buf_sel = layer_tag[j][0];
+                exp_fill[j].bin     = bin_t'(scaled);
+                exp_fill[j].id      = hit_id_t'(layer_hits[j]);
+                exp_fill[j].phi     = phi;
+                exp_fill[j].z       = z;
+                layer_hits[j]++;
+              end
+            end
+          end
+          WORD_TRAILER: begin
+            if (!layer_open[j]) begin
+              exp_frame_drop[j] = 1;
+            end else begin
+              exp_evt_valid[j] = 1;
+              exp_evt[j] = close_record((t == layer_tag[j]) ? ING_CLOSE : ING_ABORT, j);
+              layer_open[j] = 0;
+            end
+          end
+          default: begin
+            if (layer_open[j]) begin
+              exp_evt_valid[j] = 1;
+              exp_evt[j]       = close_record(ING_ABORT, j);
+              layer_open[j]    = 0;
+            end else begin
+              exp_frame_drop[j] = 1;
+            end
+          end
+        endcase
+      end
+
+      // table switch, with the versions the buffers hold after all headers
+      for (int j = 0; j < LAYERS; j++) begin
+        bit load = in_force;
+        if (switched[j] && owner[layer_tag[j][0]].version != layer_ver[j]) load = 1;
+        if (load) begin
+          layer_tab[j] = in_shadow[j];
+          layer_ver[j] = in_shadow_version;
+        end
+      end
+
+      // processing start; a head whose buffer was taken above starts cut
+      if (go) begin
+        void'(order.pop_front());
+        if (!head.cut) begin
+          if (head.bad != '0) owner[head.buf_sel] = null;
+          else running = head;
+        end
+        exp_start   = 1;
+        exp_ctx     = head.context_of();
+        engine_open = 2'b11;
+        emit_open++;
+      end
+    endfunction
+
+    function bit is_idle();
+      return owner[0] == null && owner[1] == null && order.size() == 0 &&
+          engine_open == '0 && emit_open == 0;
+    endfunction
+
+    function bit proc_holds();
+      return running != null;
+    endfunction
+  endclass
+
+  events_model model;
+
+  // SCOREBOARD
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  function void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // STIMULUS QUEUES
+  typedef struct {
+    logic [63:0] word;
+    int          at;    // earliest cycle
+  } item_t;
+
+  item_t link_queue[LAYERS][$];
+  int link_time[LAYERS];  // next free cycle per link
+
+  // stub engines and output stage
+  int engine_busy[2];
+  int engine_left[2];
+  int done_count[2];
+  int emitted_count;
+  int emit_wait;
+  bit engine_hold;  // normal events run until cut
+  int engine_cycles;
+  int engine_max;  // random processing time when nonzero
+  bit emit_hold;
+  bit release_reset;
+  int emit_delay;
+
+  // observed
+  lst_evctx_t started[$];
+  tag_t cut_tags[$];
+  lst_evctx_t running_ctx;
+  int window_total[LAYERS];
+  int frame_total[LAYERS];
+  int clear_total[LAYERS];
+  int bind_total;
+
+  function automatic logic [63:0] make_word(lst_word_e kind, tag_t tag, phi_t phi = '0, z_t z = '0,
+                                            logic [25:0] junk = '0);
+    return {kind, junk, tag, z, phi};
+  endfunction
+
+  function automatic void push(int j, logic [63:0] word, int at = -1);
+    item_t it;
+    it.word = word;
+    it.at   = (at < 0) ? link_time[j] : at;
+    if (it.at < link_time[j]) it.at = link_time[j];
+    link_time[j] = it.at + 1;
+    link_queue[j].push_back(it);
+  endfunction
+
+  function automatic phi_t inside_phi(int i);
+    return phi_t'(300 + (37 * i) % 1900);
+  endfunction
+
+  // Header, hits inside every table used here, trailer
+  function automatic void add_event(int j, tag_t tag, int hits, int at = -1);
+    push(j, make_word(WORD_HEADER, tag), at);
+    for (int i = 0; i < hits; i++) begin
+      push(j, make_word(WORD_HIT, tag, inside_phi(i + j), z_t'(i * 3 - 40)));
+    end
+    push(j, make_word(WORD_TRAILER, tag));
+  endfunction
+
+  function automatic void add_all(tag_t tag, int hits, int at = -1);
+    for (int j = 0; j < LAYERS; j++) add_event(j, tag, hits, at);
+  endfunction
+
+  function automatic void align_links(int gap = 0);
+    int latest = cycle;
+    for (int j = 0; j < LAYERS; j++) if (link_time[j] > latest) latest = link_time[j];
+    for (int j = 0; j < LAYERS; j++) link_time[j] = latest + gap;
+  endfunction
+
+  function automatic bit links_empty();
+    for (int j = 0; j < LAYERS; j++) if (link_queue[j].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  // ONE CYCLE
+  // At the falling edge: compare the registered outputs, drive this cycle's
+  // inputs, then step the model and compare the same-cycle outputs.
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      failed++;
+      finish_test();
+    end
+
+    // registered outputs
+    if (!rst_n) model.reset();
+    for (int j = 0; j < LAYERS; j++) begin
+      if (fill_valid[j] || model.exp_fill_valid[j]) begin
+        check(
+            fill_valid[j] == model.exp_fill_valid[j] &&
+              (!fill_valid[j] || fill[j] == model.exp_fill[j]),
+            $sformatf(
+            "layer %0d fill %0b %h, expected %0b %h",
+            j + 1,
+            fill_valid[j],
+            fill[j],
+            model.exp_fill_valid[j],
+            model.exp_fill[j]
+            ));
+      end
+      if (clear_valid[j] || model.exp_clear_valid[j]) begin
+        check(
+            clear_valid[j] == model.exp_clear_valid[j] &&
+              (!clear_valid[j] || clear_buf[j] == model.exp_clear_buf[j]),
+            $sformatf(
+            "layer %0d clear %0b, expected %0b", j + 1, clear_valid[j], model.exp_clear_valid[j]));
+      end
+      if (evt_valid[j] || model.exp_evt_valid[j]) begin
+        check(
+            evt_valid[j] == model.exp_evt_valid[j] && (!evt_valid[j] || evt[j] == model.exp_evt[j]),
+            $sformatf(
+            "layer %0d close %0b %p, expected %0b %p",
+            j + 1,
+            evt_valid[j],
+            evt[j],
+            model.exp_evt_valid[j],
+            model.exp_evt[j]
+            ));
+      end
+      if (window_drop[j] || model.exp_window_drop[j] || frame_drop[j] || model.exp_frame_drop[j]) begin
+        check(
+            window_drop[j] == model.exp_window_drop[j] && frame_drop[j] == model.exp_frame_drop[j],
+            $sformatf(
+            "layer %0d drops %0b %0b, expected %0b %0b",
+            j + 1,
+            window_drop[j],
+            frame_drop[j],
+            model.exp_window_drop[j],
+            model.exp_frame_drop[j]
+            ));
+      end
+      if (layer_version[j] != model.layer_ver[j]) begin
+        check(
+            0, $sformatf(
+            "layer %0d table version %0d, expected %0d", j + 1, layer_version[j], model.layer_ver[j]
+            ));
+      end
+      if (s_tready[j] != rst_n) check(0, $sformatf("layer %0d tready %0b", j + 1, s_tready[j]));
+      window_total[j] += int'(window_drop[j]);
+      frame_total[j] += int'(frame_drop[j]);
+      clear_total[j] += int'(clear_valid[j]);
+    end
+    if (ev_start || model.exp_start) begin
+      check(ev_start == model.exp_start && (!ev_start || ev_ctx == model.exp_ctx), $sformatf(
+            "start %0b %p, expected %0b %p", ev_start, ev_ctx, model.exp_start, model.exp_ctx));
+    end
+    if (ev_cut || model.exp_cut) begin
+      check(ev_cut == model.exp_cut && rd_flush == ev_cut, $sformatf(
+            "cut %0b flush %0b, expected %0b", ev_cut, rd_flush, model.exp_cut));
+    end
+    if (proc_valid != model.proc_holds() || (proc_valid && proc_buf != model.running.buf_sel)) begin
+      check(0, $sformatf(
+            "processing buffer %0b %0b, expected %0b", proc_valid, proc_buf, model.proc_holds()));
+    end
+
+    // observe
+    if (ev_start) begin
+      started.push_back(ev_ctx);
+      running_ctx = ev_ctx;
+    end
+    if (ev_cut) cut_tags.push_back(running_ctx.tag);
+
+    // stub engines
+    for (int e = 0; e < 2; e++) begin
+      ev_done[e] = 1'b0;
+      if (ev_start) begin
+        engine_busy[e] = 1;
+        if (ev_ctx.malformed || ev_ctx.cut) engine_left[e] = 1 + e;
+        else if (engine_hold) engine_left[e] = 1 << 30;
+        else if (engine_max > 0) engine_left[e] = 1 + $urandom_range(engine_max);
+        else engine_left[e] = engine_cycles + e;
+      end else if (engine_busy[e] != 0) begin
+        if (ev_cut && engine_left[e] > 2) engine_left[e] = 2;
+        if (engine_left[e] == 0) begin
+          ev_done[e]     = 1'b1;
+          engine_busy[e] = 0;
+          done_count[e]++;
+        end else begin
+          engine_left[e]--;
+        end
+      end
+    end
+
+    // stub output stage, in event order
+    ev_emitted = 1'b0;
+    if (emitted_count < done_count[0] && emitted_count < done_count[1] && !emit_hold) begin
+      if (emit_wait == 0) begin
+        ev_emitted = 1'b1;
+        emitted_count++;
+        emit_wait = emit_delay;
+      end else begin
+        emit_wait--;
+      end
+    end
+
+    // links
+    if (release_reset) begin
+      rst_n         = 1'b1;
+      release_reset = 0;
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      s_tvalid[j] = 1'b0;
+      s_tdata[j] = make_word(WORD_INVALID, tag_t'($urandom), phi_t'($urandom), z_t'($urandom),
+                             26'($urandom));
+      if (link_queue[j].size() != 0 && link_queue[j][0].at <= cycle) begin
+        s_tvalid[j] = 1'b1;
+        s_tdata[j]  = link_queue[j].pop_front().word;
+      end
+    end
+
+    #1;
+
+    // model step on the words taken at the last edge
+    model.in_done           = ev_done;
+    model.in_emitted        = ev_emitted;
+    model.in_tab_version    = tab_version;
+    model.in_pending        = commit_pending;
+    model.in_force          = tab_force;
+    model.in_shadow_version = shadow_version;
+    for (int j = 0; j < LAYERS; j++) model.in_shadow[j] = shadow[j];
+    if (rst_n) begin
+      model.step();
+      if (hdr_grant != model.exp_grant || commit_bind != model.exp_bind) begin
+        check(0, $sformatf(
+              "grant %b bind %0b, expected %b %0b",
+              hdr_grant,
+              commit_bind,
+              model.exp_grant,
+              model.exp_bind
+              ));
+      end
+      // nothing in flight and no event opened in this cycle
+      if (idle != (model.idle_before && !model.exp_take)) begin
+        check(0, $sformatf("idle %0b, expected %0b", idle, model.idle_before && !model.exp_take));
+      end
+      bind_total += int'(commit_bind);
+    end else begin
+      model.reset();
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      model.in_valid[j] = s_tvalid[j] && rst_n;
+      model.in_word[j]  = s_tdata[j];
+    end
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  // Run until the links are empty and the sequencer has been idle a while
+  task automatic drain(int settle = 60);
+    int quiet = 0;
+    while (!links_empty()) tick();
+    while (quiet < settle) begin
+      tick();
+      quiet = (idle && !commit_pending) ? quiet + 1 : 0;
+    end
+    align_links();
+  endtask
+
+  task automatic settle_links(int cycles);
+    while (!links_empty()) tick();
+    run(cycles);
+    align_links();
+  endtask
+
+  // Apply tables at once while nothing is in flight
+  task automatic load_tables(lst_ing_tab_t tab[LAYERS]);
+    for (int j = 0; j < LAYERS; j++) shadow[j] = tab[j];
+    request_commit();
+  endtask
+
+  task automatic request_commit();
+    commit_req = 1'b1;
+    tick();
+    commit_req = 1'b0;
+  endtask
+
+  function automatic lst_ing_tab_t table_of(phi_t low, phi_t high, int shift);
+    lst_ing_tab_t t;
+    t.phi_low  = low;
+    t.phi_high = high;
+    t.shift    = 3'(shift);
+    return t;
+  endfunction
+
+  task automatic default_tables();
+    lst_ing_tab_t tab[LAYERS];
+    for (int j = 0; j < LAYERS; j++) tab[j] = table_of(phi_t'(16 * j), 16'hFFFF, 3);
+    load_tables(tab);
+  endtask
+
+  function automatic void clear_observed();
+    started.delete();
+    cut_tags.delete();
+    bind_total = 0;
+    for (int j = 0; j < LAYERS; j++) begin
+      window_total[j] = 0;
+      frame_total[j]  = 0;
+      clear_total[j]  = 0;
+    end
+  endfunction
+
+  // Latest start of a tag
+  function automatic int find_start(tag_t tag);
+    for (int i = started.size() - 1; i >= 0; i--) if (started[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  // Scenario check of one started event
+  function automatic void expect_start(tag_t tag, bit malformed, bit cut, string what);
+    int i = find_start(tag);
+    check(i >= 0, $sformatf("%s: event %0d started", what, tag));
+    if (i >= 0) begin
+      check(started[i].malformed == malformed && started[i].cut == cut, $sformatf(
+            "%s: event %0d malformed %0b cut %0b, expected %0b %0b",
+            what,
+            tag,
+            started[i].malformed,
+            started[i].cut,
+            malformed,
+            cut
+            ));
+    end
+  endfunction
+
+  function automatic void expect_order(tag_t tags[$], string what);
+    bit ok = (started.size() == tags.size());
+    for (int i = 0; ok && i < tags.size(); i++) ok = (started[i].tag == tags[i]);
+    check(ok, $sformatf("%s: start order %p, expected %p", what, started, tags));
+  endfunction
+
+  task automatic release_engines();
+    engine_hold = 0;
+    for (int e = 0; e < 2; e++) if (engine_left[e] > engine_cycles) engine_left[e] = engine_cycles;
+  endtask
+
+  function automatic void clear_stubs();
+    for (int e = 0; e < 2; e++) begin
+      engine_busy[e] = 0;
+      engine_left[e] = 0;
+      done_count[e]  = 0;
+    end
+    emitted_count = 0;
+    emit_wait     = 0;
+  endfunction
+
+  task automatic reset_dut();
+    rst_n      = 1'b0;
+    commit_req = 1'b0;
+    for (int j = 0; j < LAYERS; j++) begin
+      link_queue[j].delete();
+      link_time[j] = 0;
+    end
+    clear_stubs();
+    run(3);
+    release_reset = 1;
+    tick();
+    align_links();
+  endtask
+
+  task automatic finish_test();
+    $display("%0d cycles", cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_evseq failed");
+    $finish;
+  endtask
+
+  // TESTS
+  // Tags follow on from test to test within the acceptance window.
+  task automatic test_basic();
+    clear_observed();
+    for (int k = 1; k <= 4; k++) add_all(tag_t'(k), 5 + k);
+    drain();
+    expect_order('{1, 2, 3, 4}, "basic");
+    for (int k = 1; k <= 4; k++) expect_start(tag_t'(k), 0, 0, "basic");
+    if (find_start(3) >= 0) begin
+      check(started[find_start(3)].hits[5] == 8 && started[find_start(3)].version == 1,
+            "basic: event 3 hit count and version");
+    end
+  endtask
+
+  // Layer 3 has no shift and a narrow window, the others shift by 3
+  task automatic test_window();
+    lst_ing_tab_t tab  [LAYERS];
+    int           hits;
+    for (int j = 0; j < LAYERS; j++) tab[j] = table_of(phi_t'(1000), phi_t'(1000 + 8 * 600), 3);
+    tab[2] = table_of(phi_t'(500), phi_t'(500 + 511), 0);
+    load_tables(tab);
+    clear_observed();
+    for (int j = 0; j < LAYERS; j++) begin
+      push(j, make_word(WORD_HEADER, 5));
+      push(j, make_word(WORD_HIT, 5, 999));
+      push(j, make_word(WORD_HIT, 5, 1000));
+      push(j, make_word(WORD_HIT, 5, 1000 + 8 * 511 + 7));
+      push(j, make_word(WORD_HIT, 5, 1000 + 8 * 512));
+      push(j, make_word(WORD_HIT, 5, 1000 + 8 * 600 + 1));
+      push(j, make_word(WORD_TRAILER, 5));
+    end
+    drain();
+    expect_start(5, 0, 0, "window");
+    // kept: bins 0 and 511, or on layer 3 bins 499 and 500
+    for (int j = 0; j < LAYERS; j++) begin
+      check(window_total[j] == 3, $sformatf(
+            "window: layer %0d drops %0d, expected 3", j + 1, window_total[j]));
+      hits = (find_start(5) >= 0) ? int'(started[find_start(5)].hits[j]) : -1;
+      check(hits == 2, $sformatf("window: layer %0d kept %0d, expected 2", j + 1, hits));
+    end
+    default_tables();
+  endtask
+
+  task automatic test_truncation();
+    clear_observed();
+    for (int j = 0; j < LAYERS; j++) add_event(j, 6, (j == 2) ? 130 : 4);
+    drain();
+    expect_start(6, 0, 0, "truncation");
+    if (find_start(6) >= 0) begin
+      check(started[find_start(6)].hits[2] == 128 && started[find_start(6
+            )].hits[1] == 4 && started[find_start(6)].layer_trunc == 6'b000100, $sformatf(
+            "truncation: hits %0d flags %b",
+            started[find_start(
+                6
+            )].hits[2],
+            started[find_start(
+                6
+            )].layer_trunc
+            ));
+    end
+  endtask
+
+  task automatic test_framing();
+    clear_observed();
+    // words outside any event on layer 1, then an invalid word inside event 8
+    push(0, make_word(WORD_TRAILER, 7));
+    push(0, make_word(WORD_HIT, 7, 400));
+    push(0, make_word(WORD_INVALID, 7));
+    align_links(2);
+    for (int j = 1; j < LAYERS; j++) add_event(j, 8, 3);
+    push(0, make_word(WORD_HEADER, 8));
+    push(0, make_word(WORD_HIT, 8, 400));
+    push(0, make_word(WORD_INVALID, 8));
+    push(0, make_word(WORD_HIT, 8, 401));
+    push(0, make_word(WORD_TRAILER, 8));
+    settle_links(30);
+    // another tag on a hit of layer 2 and on the trailer of layer 4
+    for (int j = 0; j < LAYERS; j++) begin
+      push(j, make_word(WORD_HEADER, 9));
+      push(j, make_word(WORD_HIT, 9, 500));
+      push(j, make_word(WORD_HIT, (j == 1) ? 11 : 9, 501));
+      push(j, make_word(WORD_HIT, 9, 502));
+      push(j, make_word(WORD_TRAILER, (j == 3) ? 8 : 9));
+    end
+    settle_links(30);
+    // header of 11 inside open event 10 on layer 5
+    for (int j = 0; j < LAYERS; j++) begin
+      push(j, make_word(WORD_HEADER, 10));
+      push(j, make_word(WORD_HIT, 10, 600));
+      if (j != 4) push(j, make_word(WORD_TRAILER, 10));
+    end
+    settle_links(10);
+    add_all(11, 2);
+    drain();
+    expect_order('{8, 9, 10, 11}, "framing");
+    expect_start(8, 1, 0, "framing invalid word");
+    expect_start(9, 1, 0, "framing other tag");
+    expect_start(10, 1, 0, "framing header inside event");
+    expect_start(11, 0, 0, "framing recovery");
+    if (find_start(9) >= 0) begin
+      check(started[find_start(9)].layer_bad == 6'b001010,
+            "framing: layers 2 and 4 malformed in event 9");
+      check(started[find_start(9)].hits[1] == 1, "framing: layer 2 closed after one hit");
+    end
+    if (find_start(10) >= 0) begin
+      check(started[find_start(10)].layer_bad == 6'b010000,
+            "framing: layer 5 malformed in event 10");
+    end
+    check(frame_total[0] == 3 + 2, $sformatf("framing: layer 1 drops %0d", frame_total[0]));
+    check(frame_total[1] == 2 && frame_total[3] == 0 && frame_total[4] == 0, $sformatf(
+          "framing: drops %0d %0d %0d", frame_total[1], frame_total[3], frame_total[4]));
+  endtask
+
+  // Repeated and old tags while event 13 is processed
+  task automatic test_repeat();
+    int cuts;
+    clear_observed();
+    add_all(12, 3);
+    settle_links(40);
+    engine_hold = 1;
+    add_all(13, 3);
+    settle_links(40);
+    check(proc_valid && proc_buf == 1'b1, "repeat: event 13 in processing");
+    cuts = cut_tags.size();
+    add_event(2, 13, 3);  // repeated event
+    add_event(3, 11, 3);  // old event
+    push(4, make_word(WORD_HEADER, 12));  // rejected, then one more than the rejected one
+    add_event(4, 13, 2);
+    settle_links(20);
+    check(cut_tags.size() == cuts && proc_valid && proc_buf == 1'b1,
+          "repeat: processing of event 13 untouched");
+    check(clear_total[2] == 2 && clear_total[3] == 2 && clear_total[4] == 2,
+          "repeat: no buffer cleared by a rejected header");
+    check(frame_total[2] == 5 && frame_total[3] == 5 && frame_total[4] == 1 + 4, $sformatf(
+          "repeat: framing drops %0d %0d %0d", frame_total[2], frame_total[3], frame_total[4]));
+    release_engines();
+    add_all(14, 3);
+    drain();
+    expect_order('{12, 13, 14}, "repeat");
+    expect_start(14, 0, 0, "repeat");
+  endtask
+
+  // Layer 2 sees tag 80 in place of 16
+  task automatic test_corrupt();
+    clear_observed();
+    for (int k = 15; k <= 21; k++) begin
+      for (int j = 0; j < LAYERS; j++) begin
+        push(j, make_word(WORD_HEADER, (j == 1 && k == 16) ? 80 : tag_t'(k)));
+        for (int i = 0; i < 4; i++) push(j, make_word(WORD_HIT, tag_t'(k), inside_phi(i)));
+        push(j, make_word(WORD_TRAILER, tag_t'(k)));
+      end
+      align_links(20);
+    end
+    drain();
+    expect_order('{15, 16, 17, 18, 19, 20, 21}, "corrupt tag");
+    expect_start(16, 0, 1, "corrupt tag");
+    for (int k = 17; k <= 21; k++) expect_start(tag_t'(k), 0, 0, "corrupt tag");
+    check(frame_total[1] == 6, $sformatf("corrupt tag: layer 2 drops %0d", frame_total[1]));
+  endtask
+
+  // Layer 4 silent for 140 events, then back with two consecutive tags
+  task automatic test_outage();
+    clear_observed();
+    add_all(22, 1);
+    align_links(4);
+    for (int k = 23; k <= 162; k++) begin
+      for (int j = 0; j < LAYERS; j++) if (j != 3) add_event(j, tag_t'(k), 1);
+      align_links(6);
+    end
+    for (int k = 163; k <= 165; k++) begin
+      add_all(tag_t'(k), 2);
+      align_links(20);
+    end
+    drain();
+    check(started.size() == 144, $sformatf("outage: %0d events started", started.size()));
+    expect_start(22, 0, 0, "outage");
+    expect_start(72, 0, 1, "outage");
+    expect_start(163, 0, 1, "outage resync");
+    expect_start(164, 0, 0, "outage resync");
+    expect_start(165, 0, 0, "outage resync");
+    check(frame_total[3] == 4, $sformatf("outage: layer 4 drops %0d", frame_total[3]));
+  endtask
+
+  // Jump by a rejected header and one consecutive tag, then past 255
+  task automatic test_wrap();
+    clear_observed();
+    for (int j = 0; j < LAYERS; j++) push(j, make_word(WORD_HEADER, 251));
+    align_links();
+    for (int k = 252; k <= 259; k++) begin
+      add_all(tag_t'(k), 3);
+      align_links(10);
+    end
+    drain();
+    expect_order('{252, 253, 254, 255, 0, 1, 2, 3}, "wrap");
+    for (int k = 252; k <= 259; k++) expect_start(tag_t'(k), 0, 0, "wrap");
+  endtask
+
+  // Layer 6 lags most of an event, the others by a few cycles each
+  task automatic test_skew();
+    int base;
+    clear_observed();
+    for (int k = 4; k <= 9; k++) begin
+      base = cycle + 30 * (k - 4) + 5;
+      for (int j = 0; j < LAYERS; j++) add_event(j, tag_t'(k), 8, base + ((j == 5) ? 26 : 2 * j));
+    end
+    drain();
+    expect_order('{4, 5, 6, 7, 8, 9}, "skew");
+    for (int k = 4; k <= 9; k++) expect_start(tag_t'(k), 0, 0, "skew");
+  endtask
+
+  task automatic test_cut();
+    clear_observed();
+    // event 10 runs until 12 takes its buffer
+    engine_hold = 1;
+    add_all(10, 4);
+    settle_links(10);
+    add_all(11, 4);
+    settle_links(10);
+    add_all(12, 4);
+    settle_links(10);
+    check(cut_tags.size() == 1 && cut_tags[0] == 10, $sformatf("cut: cut list %p", cut_tags));
+    release_engines();
+    drain();
+    expect_order('{10, 11, 12}, "cut in processing");
+    expect_start(10, 0, 0, "cut in processing");
+    expect_start(11, 0, 0, "cut in processing");
+
+    // output stage stalled, so 15 waits and loses its buffer to 17
+    clear_observed();
+    emit_hold = 1;
+    for (int k = 13; k <= 17; k++) begin
+      add_all(tag_t'(k), 3);
+      settle_links(15);
+    end
+    check(started.size() == 2, $sformatf("cut: %0d started while output stalled", started.size()));
+    emit_hold = 0;
+    drain();
+    expect_order('{13, 14, 15, 16, 17}, "cut before start");
+    expect_start(15, 0, 1, "cut before start");
+    expect_start(16, 0, 0, "cut before start");
+    expect_start(17, 0, 0, "cut before start");
+    check(cut_tags.size() == 0, "cut before start: no engine cut");
+  endtask
+
+  // A commit binds to event 19, which layer 3 spoils
+  task automatic test_commit();
+    ver_t v;
+    clear_observed();
+    v = tab_version;
+    engine_hold = 1;
+    add_all(18, 3);
+    settle_links(10);
+    for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(200 + j), phi_t'(9000), 2);
+    request_commit();
+    for (int j = 0; j < LAYERS; j++) begin
+      push(j, make_word(WORD_HEADER, 19));
+      push(j, make_word(WORD_HIT, (j == 2) ? 30 : 19, 700));
+      push(j, make_word(WORD_TRAILER, 19));
+    end
+    settle_links(5);
+    check(bind_total == 1 && tab_version == v + 1, "commit: bound to event 19");
+    release_engines();
+    add_all(20, 5);
+    drain();
+    expect_start(19, 1, 0, "commit");
+    expect_start(20, 0, 0, "commit");
+    if (find_start(18) >= 0 && find_start(19) >= 0 && find_start(20) >= 0) begin
+      check(started[find_start(18)].version == v && started[find_start(19
+            )].version == v + 1 && started[find_start(20)].version == v + 1,
+            "commit: versions of events 18 to 20");
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      check(layer_version[j] == v + 1, $sformatf(
+            "commit: layer %0d on version %0d", j + 1, layer_version[j]));
+    end
+
+    // a commit written in the cycle of a first header binds to the next event
+    clear_observed();
+    v = tab_version;
+    engine_hold = 1;
+    add_all(21, 2);
+    settle_links(10);
+    for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(10), phi_t'(30000), 4);
+    add_all(22, 2, cycle + 1);
+    tick();  // headers of 22 driven
+    tick();  // and judged in the cycle of the request
+    commit_req = 1'b1;
+    tick();
+    commit_req = 1'b0;
+    release_engines();
+    settle_links(10);
+    add_all(23, 2);
+    drain();
+    if (find_start(22) >= 0 && find_start(23) >= 0) begin
+      check(started[find_start(22)].version == v && started[find_start(23)].version == v + 1,
+            "commit: same-cycle request binds to the next event");
+    end
+
+    // with nothing in flight a commit applies at once
+    v = tab_version;
+    default_tables();
+    run(3);
+    for (int j = 0; j < LAYERS; j++) check(layer_version[j] == v + 1, "commit: applied at once");
+  endtask
+
+  // Four tags ahead is taken, five is not
+  task automatic test_tag_window();
+    clear_observed();
+    add_all(27, 2);
+    settle_links(20);
+    push(0, make_word(WORD_HEADER, 32));
+    push(0, make_word(WORD_HIT, 32, 400));
+    push(0, make_word(WORD_TRAILER, 32));
+    settle_links(4);
+    add_all(28, 2);
+    drain();
+    expect_order('{27, 28}, "tag window");
+    expect_start(27, 0, 0, "tag window");
+    expect_start(28, 0, 0, "tag window");
+    check(frame_total[0] == 3 && clear_total[0] == 2, $sformatf(
+          "tag window: layer 1 drops %0d clears %0d", frame_total[0], clear_total[0]));
+  endtask
+
+  // Layer 4 leaves event 29 open while the others wrap the tags once, so
+  // its late trailer meets a new owner of the same tag and must not count.
+  task automatic test_stale_close();
+    int i;
+    clear_observed();
+    for (int j = 0; j < LAYERS; j++) if (j != 3) add_event(j, 29, 1);
+    push(3, make_word(WORD_HEADER, 29));
+    push(3, make_word(WORD_HIT, 29, 400));
+    align_links(4);
+    for (int k = 30; k <= 29 + 256; k++) begin
+      for (int j = 0; j < LAYERS; j++) if (j != 3) add_event(j, tag_t'(k), 1);
+      align_links(3);
+    end
+    settle_links(10);
+    push(3, make_word(WORD_TRAILER, 29));
+    settle_links(10);
+    for (int k = 30; k <= 32; k++) begin
+      add_all(tag_t'(k), 2);
+      align_links(20);
+    end
+    drain();
+    check(started.size() == 260, $sformatf("stale close: %0d events started", started.size()));
+    i = started.size() - 4;
+    check(i >= 0 && started[i].tag == 29 && started[i].cut,
+          "stale close: second event 29 cut, not filled by the stale trailer");
+    expect_start(31, 0, 0, "stale close");
+    expect_start(32, 0, 0, "stale close");
+  endtask
+
+  // In one cycle layer 1 opens 34 and layer 2 takes its buffer with 36
+  task automatic test_same_cycle();
+    clear_observed();
+    push(0, make_word(WORD_HEADER, 34));
+    push(0, make_word(WORD_HIT, 34, 400));
+    for (int j = 1; j < LAYERS; j++) add_event(j, 36, 3);
+    align_links(2);
+    add_event(0, 36, 3);
+    drain();
+    expect_order('{34, 36}, "same cycle");
+    expect_start(34, 0, 1, "same cycle");
+    expect_start(36, 0, 0, "same cycle");
+  endtask
+
+  task automatic test_reset();
+    // layer 2 closes 37 with a header four tags ahead in the next cycle
+    for (int j = 0; j < LAYERS; j++) if (j != 1) add_event(j, 37, 6);
+    push(1, make_word(WORD_HEADER, 37));
+    push(1, make_word(WORD_HEADER, 41));
+    push(1, make_word(WORD_HIT, 41, 400));
+    run(5);
+    rst_n = 1'b0;  // in the middle of the hits
+    for (int j = 0; j < LAYERS; j++) link_queue[j].delete();
+    clear_stubs();
+    run(2);
+    check(!proc_valid && idle && fill_valid == '0 && s_tready == '0, "reset: outputs cleared");
+    clear_observed();
+    // words in the first cycle after reset are taken
+    release_reset = 1;
+    for (int j = 0; j < LAYERS; j++) link_time[j] = cycle + 1;
+    add_all(95, 3);
+    drain();
+    expect_order('{95}, "reset");
+    expect_start(95, 0, 0, "reset");
+    check(window_total[0] == 3, "reset: tables back to their reset value");
+    default_tables();
+  endtask
+
+  // Random streams with lost, spoiled, repeated and corrupted events
+  task automatic test_random(int seed, int events);
+    int   checks_before = passed + failed;
+    tag_t tag;
+    int   base;
+    void'($urandom(seed));
+    clear_observed();
+    engine_max = 120;
+    emit_delay = 3;
+    tag = tag_t'($urandom);
+    base = cycle + 5;
+    for (int k = 0; k < events + 4; k++) begin
+      bit clean = (k >= events);  // closing events cut whatever is left
+      for (int j = 0; j < LAYERS; j++) begin
+        int   mode = clean ? 99 : $urandom_range(99);
+        int   hits = ($urandom_range(49) == 0) ? 130 : $urandom_range(12);
+        int   at = base + $urandom_range(12);
+        tag_t htag = tag;
+        if (mode < 3) continue;  // lost on this link
+        if (mode < 5) htag = tag ^ tag_t'(1 << $urandom_range(7));
+        push(j, make_word(WORD_HEADER, htag, phi_t'($urandom), z_t'($urandom), 26'($urandom)), at);
+        for (int i = 0; i < hits; i++) begin
+          phi_t phi = ($urandom_range(9) == 0) ? phi_t'($urandom) : phi_t'($urandom_range(4000));
+          tag_t wtag = (mode >= 5 && mode < 7 && i == hits / 2) ? tag + 1 : tag;
+          lst_word_e kind = (mode == 7 && i == 0) ? WORD_INVALID : WORD_HIT;
+          push(j, make_word(kind, wtag, phi, z_t'($urandom), 26'($urandom)),
+               link_time[j] + (($urandom_range(3) == 0) ? 1 : 0));
+        end
+        if (mode != 8) push(j, make_word(WORD_TRAILER, tag));
+        if (mode == 9) add_event(j, tag, 2);  // repeated
+        if (mode == 10) add_event(j, tag - 3, 2);  // old
+        if (mode == 11) push(j, make_word(WORD_TRAILER, tag));  // outside
+      end
+      // a commit now and then, once every layer has caught up
+      if (!clean && $urandom_range(9) == 0) begin
+        while (link_time[0] > cycle + 40) tick();
+        if (!commit_pending && layer_version == {LAYERS{tab_version}}) begin
+          for (int j = 0; j < LAYERS; j++) begin
+            shadow[j] = table_of(phi_t'($urandom_range(300)), phi_t'(3000 + $urandom_range(60000)),
+                                 $urandom_range(4));
+          end
+          request_commit();
+        end
+      end
+      tag++;
+      base += clean ? 150 : 14 + $urandom_range(30);
+      while (link_time[0] > cycle + 400) tick();
+    end
+    drain(300);
+    engine_max = 0;
+    emit_delay = 2;
+    $display("random seed %0d: %0d events started, %0d cut in processing, %0d checks", seed,
+             started.size(), cut_tags.size(), passed + failed - checks_before);
+    check(started.size() > events / 2, "random: events started");
+  endtask
+
+  initial begin
+    model         = new();
+    rst_n         = 1'b0;
+    commit_req    = 1'b0;
+    s_tvalid      = '0;
+    s_tdata       = '0;
+    ev_done       = '0;
+    ev_emitted    = 1'b0;
+    engine_hold   = 0;
+    engine_cycles = 12;
+    engine_max    = 0;
+    emit_hold     = 0;
+    emit_delay    = 2;
+    release_reset = 0;
+    for (int j = 0; j < LAYERS; j++) shadow[j] = '0;
+    reset_dut();
+    default_tables();
+
+    test_basic();
+    test_window();
+    test_truncation();
+    test_framing();
+    test_repeat();
+    test_corrupt();
+    test_outage();
+    test_wrap();
+    test_skew();
+    test_cut();
+    test_commit();
+    test_tag_window();
+    test_stale_close();
+    test_same_cycle();
+    test_reset();
+    reset_dut();
+    default_tables();
+    test_random(11, 400);
+    test_random(12, 400);
+    test_random(13, 400);
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,409 @@
+// Event sequencer: buffer ownership, processing start, cut and commit binding.
+module lst_evseq
+  import lst_pkg::*;
+#(
+    parameter lst_cfg_t CFG = CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ingest
+    input  logic         [LAYERS-1:0] hdr_valid,
+    input  tag_t         [LAYERS-1:0] hdr_tag,
+    output logic         [LAYERS-1:0] hdr_grant,
+    input  logic         [LAYERS-1:0] evt_valid,
+    input  lst_ing_evt_t [LAYERS-1:0] evt,
+    output ver_t         [       1:0] buf_version,
+
+    // stores
+    output logic proc_valid,
+    output logic proc_buf,
+    output logic rd_flush,
+
+    // engines
+    output logic             ev_start,
+    output lst_evctx_t       ev_ctx,
+    output logic             ev_cut,
+    input  logic       [1:0] ev_done,
+
+    // dedup finished emitting an event
+    input logic ev_emitted,
+
+    // table commit
+    input  logic commit_pending,
+    input  ver_t tab_version,
+    output logic commit_bind,
+    output logic idle
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;  // events waiting to start
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  if (CFG.hit_count >= (1 << CNT_W)) begin : g_count_check
+    $error("lst_evseq: hit_count %0d does not fit the hit counts", CFG.hit_count);
+  end
+
+  // OWNER OF EACH BUFFER
+  typedef struct packed {
+    tag_t              tag;
+    ver_t              version;
+    logic [LAYERS-1:0] bad;
+    logic [LAYERS-1:0] trunc;
+    cnt_t [LAYERS-1:0] hits;
+  } record_t;
+
+  typedef struct packed {
+    logic              owned;
+    logic [LAYERS-1:0] joined;  // layer header accepted for this owner
+    logic [LAYERS-1:0] closed;
+    record_t           rec;
+  } owner_t;
+
+  // PROCESSING ORDER
+  // An entry either points at a live owner or, once that owner was cut
+  // before its start, carries the frozen context, so the buffer is free.
+  typedef struct packed {
+    logic       cut;
+    logic       buf_sel;
+    lst_evctx_t ctx;
+  } entry_t;
+
+  function automatic lst_evctx_t context_of(record_t rec, logic buf_sel, logic cut);
+    context_of = '{
+        tag: rec.tag,
+        version: rec.version,
+        buf_sel: buf_sel,
+        malformed: |rec.bad,
+        cut: cut,
+        layer_bad: rec.bad,
+        layer_trunc: rec.trunc,
+        hits: rec.hits
+    };
+  endfunction
+
+  function automatic logic ahead_of(tag_t later, tag_t earlier);
+    tag_t step;
+    step     = later - earlier;
+    ahead_of = (step != '0) && !step[TAG_W-1];
+  endfunction
+
+  owner_t [            1:0] owner_q;
+  owner_t [            1:0] owner_d;
+  entry_t [QUEUE_DEPTH-1:0] queue_q;
+  entry_t [QUEUE_DEPTH-1:0] queue_d;
+  logic   [    COUNT_W-1:0] count_q;
+  logic   [    COUNT_W-1:0] count_d;
+  logic                     busy_q;  // a processing event holds its buffer
+  logic                     busy_d;
+  logic                     busy_buf_q;
+  logic                     busy_buf_d;
+  logic   [            1:0] engine_open_q;  // started event not yet released, per engine
+  logic   [            1:0] engine_open_d;
+  logic   [            1:0] emit_open_q;  // started events not yet emitted, 0..2
+  logic   [            1:0] emit_open_d;
+  ver_t                     new_version;
+
+  assign new_version = tab_version + ver_t'(commit_pending);
+
+  // START
+  // Decided on the registered state alone to keep it off the header path.
+  // A header that takes the head's buffer in the same cycle turns the start
+  // into the start of a cut event.
+  entry_t       head;
+  logic   [1:0] engine_left;
+  logic         engines_free;
+  logic         start;
+  logic         start_live;
+  logic         head_bad;
+
+  assign head = queue_q[0];
+  assign engine_left = engine_open_q & ~ev_done;
+  assign engines_free = (engine_left == '0);
+  assign start = (count_q != '0) && engines_free && ((emit_open_q <= 2'd1) || ev_emitted) &&
+      (head.cut || (&owner_q[head.buf_sel].closed));
+  assign start_live = start && !head.cut;
+  assign head_bad = |owner_q[head.buf_sel].rec.bad;
+
+  // RELEASE AND CLOSES
+  logic    [1:0]             released;  // both engines done with the buffer
+  logic    [1:0]             held;  // processing event keeps the buffer
+  logic    [1:0]             owned_now;
+  logic    [1:0][LAYERS-1:0] close_hit;
+  record_t [1:0]             rec_closed;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      released[b]   = busy_q && engines_free && (busy_buf_q == 1'(b));
+      held[b]       = busy_q && !engines_free && (busy_buf_q == 1'(b));
+      owned_now[b]  = owner_q[b].owned && !released[b];
+      rec_closed[b] = owner_q[b].rec;
+      for (int j = 0; j < LAYERS; j++) begin
+        close_hit[b][j] = evt_valid[j] && (evt[j].kind != ING_OPEN) && (evt[j].tag[0] == 1'(b)) &&
+            owner_q[b].owned && (owner_q[b].rec.tag == evt[j].tag) && owner_q[b].joined[j] &&
+            !owner_q[b].closed[j];
+        if (close_hit[b][j]) begin
+          rec_closed[b].bad[j]   = (evt[j].kind == ING_ABORT);
+          rec_closed[b].trunc[j] = evt[j].truncated;
+          rec_closed[b].hits[j]  = evt[j].hits;
+        end
+      end
+    end
+  end
+
+  // HEADER COMPARES
+  logic [LAYERS-1:0]             parity;
+  logic [LAYERS-1:0]             same_owner;  // header tag owns its buffer
+  logic [LAYERS-1:0]             after_owner;  // buffer free or owned by an older tag
+  logic [LAYERS-1:0][LAYERS-1:0] same_tag;  // [i][j]: header j has the tag of header i
+  logic [LAYERS-1:0][LAYERS-1:0] after_tag;  // [i][j]: header j is ahead of header i
+
+  always_comb begin
+    for (int j = 0; j < LAYERS; j++) begin
+      parity[j] = hdr_tag[j][0];
+      same_owner[j]  = owned_now[parity[j]] && (owner_q[parity[j]].rec.tag == hdr_tag[j]) &&
+          !owner_q[parity[j]].joined[j];
+      after_owner[j] = !owned_now[parity[j]] || ahead_of(hdr_tag[j], owner_q[parity[j]].rec.tag);
+      for (int i = 0; i < LAYERS; i++) begin
+        same_tag[i][j]  = (hdr_tag[i] == hdr_tag[j]);
+        after_tag[i][j] = ahead_of(hdr_tag[j], hdr_tag[i]);
+      end
+    end
+  end
+
+  // HEADER RESOLUTION
+  // Headers are taken in layer order. A header compares with the last
+  // header that took its buffer this cycle, or else with the registered
+  // owner, so the chain carries single bits only.
+  logic [ LAYERS-1:0]              take;
+  logic [ LAYERS-1:0]              join_owner;
+  logic [ LAYERS-1:0][COUNT_W-1:0] rank;  // takes before this one
+  logic [ LAYERS-1:0]              room;  // bit k: a k+1-th new event fits
+  logic [COUNT_W-1:0]              taken;
+
+  always_comb begin
+    for (int k = 0; k < LAYERS; k++) begin
+      room[k] = (k + int'(count_q) < QUEUE_DEPTH + int'(start));
+    end
+  end
+
+  always_comb begin
+    logic [LAYERS-1:0] took;
+    logic [LAYERS-1:0] room_left;
+    logic              joinable;
+    logic              takeable;
+    took      = '0;
+    room_left = room;
+    taken     = '0;
+    for (int j = 0; j < LAYERS; j++) begin
+      joinable = same_owner[j];
+      takeable = after_owner[j];
+      for (int i = 0; i < j; i++) begin
+        if (took[i] && (parity[i] == parity[j])) begin
+          joinable = same_tag[i][j];
+          takeable = after_tag[i][j];
+        end
+      end
+      join_owner[j] = hdr_valid[j] && joinable;
+      took[j]       = hdr_valid[j] && takeable && room_left[0];
+      if (took[j]) room_left = room_left >> 1;
+      rank[j] = taken;
+      taken   = taken + COUNT_W'(took[j]);
+    end
+    take = took;
+  end
+
+  assign hdr_grant = take | join_owner;
+
+  // NEW OWNERS
+  logic   [       1:0]             taken_buf;
+  tag_t   [       1:0]             new_tag;
+  logic   [       1:0][LAYERS-1:0] joined_next;
+  logic   [LAYERS-1:0]             cut_later;  // a later header takes the same buffer
+  entry_t [LAYERS-1:0]             new_entry;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      taken_buf[b]   = 1'b0;
+      new_tag[b]     = owner_q[b].rec.tag;
+      joined_next[b] = owner_q[b].joined;
+      for (int j = 0; j < LAYERS; j++) begin
+        if (parity[j] == 1'(b)) begin
+          if (take[j]) begin
+            taken_buf[b]   = 1'b1;
+            new_tag[b]     = hdr_tag[j];
+            joined_next[b] = LAYERS'(1) << j;
+          end else if (join_owner[j]) begin
+            joined_next[b][j] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      cut_later[j] = 1'b0;
+      for (int k = j + 1; k < LAYERS; k++) begin
+        if (take[k] && (parity[k] == parity[j])) cut_later[j] = 1'b1;
+      end
+      new_entry[j]             = '0;
+      new_entry[j].cut         = cut_later[j];
+      new_entry[j].buf_sel     = parity[j];
+      new_entry[j].ctx.tag     = hdr_tag[j];
+      new_entry[j].ctx.version = new_version;
+      new_entry[j].ctx.buf_sel = parity[j];
+      new_entry[j].ctx.cut     = 1'b1;
+    end
+  end
+
+  // NEXT STATE
+  logic                         cut_d;
+  lst_evctx_t                   start_ctx_d;
+  entry_t     [QUEUE_DEPTH-1:0] converted;
+  logic       [    COUNT_W-1:0] kept;
+
+  always_comb begin
+    // buffers
+    for (int b = 0; b < 2; b++) begin
+      owner_d[b]        = owner_q[b];
+      owner_d[b].rec    = rec_closed[b];
+      owner_d[b].closed = owner_q[b].closed | close_hit[b];
+      owner_d[b].joined = joined_next[b];
+      if (released[b] || (start_live && (head.buf_sel == 1'(b)) && head_bad)) owner_d[b] = '0;
+      if (taken_buf[b]) begin
+        owner_d[b]             = '0;
+        owner_d[b].owned       = 1'b1;
+        owner_d[b].joined      = joined_next[b];
+        owner_d[b].rec.tag     = new_tag[b];
+        owner_d[b].rec.version = new_version;
+      end
+    end
+
+    // processing buffer
+    cut_d      = |(taken_buf & held);
+    busy_d     = busy_q && !engines_free && !cut_d;
+    busy_buf_d = busy_buf_q;
+    if (start_live && !head_bad && !taken_buf[head.buf_sel]) begin
+      busy_d     = 1'b1;
+      busy_buf_d = head.buf_sel;
+    end
+
+    // start context
+    if (head.cut) start_ctx_d = head.ctx;
+    else if (taken_buf[head.buf_sel])
+      start_ctx_d = context_of(rec_closed[head.buf_sel], head.buf_sel, 1'b1);
+    else start_ctx_d = context_of(owner_q[head.buf_sel].rec, head.buf_sel, 1'b0);
+
+    // queue: freeze owners that lose their buffer, pop, then append
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      converted[s] = queue_q[s];
+      if ((COUNT_W'(s) < count_q) && !queue_q[s].cut && taken_buf[queue_q[s].buf_sel]) begin
+        converted[s].cut = 1'b1;
+        converted[s].ctx = context_of(rec_closed[queue_q[s].buf_sel], queue_q[s].buf_sel, 1'b1);
+      end
+    end
+    kept = count_q - COUNT_W'(start);
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      if (!start) queue_d[s] = converted[s];
+      else if (s + 1 < QUEUE_DEPTH) queue_d[s] = converted[s+1];
+      else queue_d[s] = '0;
+      for (int j = 0; j < LAYERS; j++) begin
+        if (take[j] && ((kept + rank[j]) == COUNT_W'(s))) queue_d[s] = new_entry[j];
+      end
+    end
+    count_d = kept + taken;
+
+    // engines and output stage
+    engine_open_d = start ? 2'b11 : engine_left;
+    emit_open_d = emit_open_q - 2'((ev_emitted && (emit_open_q != '0)) ? 1 : 0) + 2'(start);
+
+    // versions the ingest units see for the headers of this cycle
+    for (int b = 0; b < 2; b++) begin
+      buf_version[b] = taken_buf[b] ? new_version : owner_q[b].rec.version;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q       <= '0;
+      queue_q       <= '0;
+      count_q       <= '0;
+      busy_q        <= 1'b0;
+      busy_buf_q    <= 1'b0;
+      engine_open_q <= '0;
+      emit_open_q   <= '0;
+    end else begin
+      owner_q       <= owner_d;
+      queue_q       <= queue_d;
+      count_q       <= count_d;
+      busy_q        <= busy_d;
+      busy_buf_q    <= busy_buf_d;
+      engine_open_q <= engine_open_d;
+      emit_open_q   <= emit_open_d;
+    end
+  end
+
+  // OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_start <= 1'b0;
+      ev_ctx   <= '0;
+      ev_cut   <= 1'b0;
+    end else begin
+      ev_start <= start;
+      ev_cut   <= cut_d;
+      if (start) ev_ctx <= start_ctx_d;
+    end
+  end
+
+  assign rd_flush = ev_cut;
+  assign proc_valid = busy_q;
+  assign proc_buf = busy_buf_q;
+  assign commit_bind = (take != '0) && commit_pending;
+  // A header taken this cycle opens an event under the old version, so the
+  // register block must not apply a commit at once in that cycle
+  assign idle = !owner_q[0].owned && !owner_q[1].owned && (count_q == '0) &&
+      (engine_open_q == '0) && (emit_open_q == '0) && (take == '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [1:0][COUNT_W-1:0] live_entries;
+
+  always_comb begin
+    live_entries = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if ((COUNT_W'(i) < count_q) && !queue_q[i].cut) begin
+        live_entries[queue_q[i].buf_sel] = live_entries[queue_q[i].buf_sel] + 1'b1;
+      end
+    end
+  end
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (hdr_grant & ~hdr_valid) == '0);
+  a_done_protocol :
+  assert property (@(posedge clk) disable iff (!rst_n) (ev_done & ~engine_open_q) == '0);
+  a_emit_protocol :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_emitted |-> emit_open_q != '0);
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(QUEUE_DEPTH));
+  a_busy_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_q |-> owner_q[busy_buf_q].owned && (&owner_q[busy_buf_q].closed) && !(|owner_q[busy_buf_q].rec.bad));
+  a_busy_engines :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> engine_open_q != '0);
+  a_start_cut_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_start && ev_cut));
+  a_cut_drops_proc :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cut |-> !proc_valid);
+
+  for (genvar b = 0; b < 2; b++) begin : g_owner_check
+    a_owner_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q[b].owned && !(busy_q && (busy_buf_q == 1'(b))) |-> live_entries[b] == COUNT_W'(1));
+    a_free_unqueued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !owner_q[b].owned |-> live_entries[b] == '0);
+    a_closed_joined :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (owner_q[b].closed & ~owner_q[b].joined) == '0);
+  end
+`endif
+
+endmodule
