@@ -1,0 +1,479 @@
+module tb_top;
+  import tb_top_pkg::*;
+
+  localparam int LAYERS = lst_pkg::LAYERS;
+  localparam int APB_AW = lst_pkg::APB_AW;
+
+  localparam int CLOCK_HALF_PERIOD = 1389;  // ps, 360 MHz
+  localparam int RESET_CYCLES = 8;
+  localparam int TAIL_CYCLES = 100;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_SCRATCH = 16'h0014;
+  localparam logic [31:0] ID_EXPECTED = 32'h4C535446;
+  localparam logic [31:0] SCRATCH_PATTERN = 32'hA5C3_0F96;
+
+  // DUT PORTS
+  logic                            clk;
+  // verilator lint_off SYNCASYNCNET
+  // The reset model and the assertions read the asynchronous reset
+  logic                            rst_n;
+  // verilator lint_on SYNCASYNCNET
+
+  logic         [LAYERS-1:0]       s_hit_tvalid;
+  logic         [LAYERS-1:0]       s_hit_tready;
+  logic         [LAYERS-1:0][63:0] s_hit_tdata;
+  logic                            m_trk_tvalid;
+  logic                            m_trk_tready;
+  logic         [      63:0]       m_trk_tdata;
+  logic                            m_trk_tlast;
+  logic         [APB_AW-1:0]       paddr;
+  logic                            psel;
+  logic                            penable;
+  logic                            pwrite;
+  logic         [      31:0]       pwdata;
+  logic         [       3:0]       pstrb;
+  logic         [       2:0]       pprot;
+  logic                            pready;
+  logic         [      31:0]       prdata;
+  logic                            pslverr;
+
+  // TESTBENCH STATE
+  logic         [       1:0]       reset_sync;
+  logic                            block_ready;  // the block has left reset
+  logic                            play;
+  logic                            stream_on;
+  longint                          stream_cycle;  // number of the current stream cycle
+  longint                          cycle;
+  longint                          max_cycles;
+  longint                          last_hit_cycle;
+  bit                              run_over;
+
+  // An internal reset net can start low in a two-state simulation and then
+  // never fall, so the flops behind it reset only at clock edges. The reset
+  // checks therefore start at the end of the first reset, and they cover every
+  // later reset from its first edge.
+  bit                              reset_checked;
+  bit                              ops_done;
+  bit                              ops_abort;
+
+  tb_scoreboard                    sb;
+  string                           dir;
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF_PERIOD) clk = ~clk;
+  end
+
+  // Model of the block's reset synchronizer, so the checks know when the
+  // ports must be live
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_sync <= 2'b00;
+    else reset_sync <= {reset_sync[0], 1'b1};
+  end
+  assign block_ready = reset_sync[1];
+
+  // STREAM CYCLE
+  // The sources restart at stream cycle 0 in the cycle after play rises
+  always_ff @(posedge clk) begin
+    if (!play) begin
+      stream_on    <= 1'b0;
+      stream_cycle <= 0;
+    end else if (!stream_on) begin
+      stream_on    <= 1'b1;
+      stream_cycle <= 0;
+    end else begin
+      stream_cycle <= stream_cycle + 1;
+    end
+  end
+
+  // DUT
+  lst_top #(
+      .CFG(lst_pkg::CFG_DEFAULT)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_hit_tvalid(s_hit_tvalid),
+      .s_hit_tready(s_hit_tready),
+      .s_hit_tdata (s_hit_tdata),
+      .m_trk_tvalid(m_trk_tvalid),
+      .m_trk_tready(m_trk_tready),
+      .m_trk_tdata (m_trk_tdata),
+      .m_trk_tlast (m_trk_tlast),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .pready      (pready),
+      .prdata      (prdata),
+      .pslverr     (pslverr)
+  );
+
+  // BUS FUNCTIONAL MODELS
+  int unsigned src_errors[LAYERS];
+
+  for (genvar j = 0; j < LAYERS; j++) begin : g_source
+    tb_axis_source #(
+        .LAYER(j + 1)
+    ) u_source (
+        .clk        (clk),
+        .block_ready(block_ready),
+        .play       (play),
+        .tvalid     (s_hit_tvalid[j]),
+        .tready     (s_hit_tready[j]),
+        .tdata      (s_hit_tdata[j])
+    );
+    assign src_errors[j] = u_source.errors;
+  end
+
+  tb_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_trk_tvalid),
+      .tready(m_trk_tready),
+      .tdata (m_trk_tdata),
+      .tlast (m_trk_tlast)
+  );
+
+  tb_apb_master #(
+      .ADDR_WIDTH(APB_AW)
+  ) u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
+
+  // OUTPUT MONITOR
+  always @(posedge clk) begin
+    if (block_ready && m_trk_tvalid && m_trk_tready && sb != null) begin
+      sb.observe(m_trk_tdata, m_trk_tlast);
+    end
+  end
+
+  // WATCHDOG
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (max_cycles > 0 && cycle >= max_cycles && !run_over) begin
+        sb.note(1'b0, $sformatf("watchdog: no end after %0d cycles", max_cycles));
+        finish_run();
+      end
+    end
+  end
+
+  // APB HELPERS
+  apb_op_t ops[$];
+
+  task automatic apb_check(input apb_op_t op);
+    logic [31:0] rdata;
+    logic        error;
+    bit          done;
+    bit          write;
+    write = (op.kind == APB_WRITE || op.kind == APB_WRITE_REFUSED);
+    u_apb.transfer(write, op.addr, op.data, 4'hF, rdata, error, done);
+    case (op.kind)
+      APB_WRITE: sb.note(done && !error, $sformatf("'%s': pslverr %0b", op.text, error));
+      APB_WRITE_REFUSED: sb.note(done && error, $sformatf("'%s': write not refused", op.text));
+      APB_READ: begin
+        sb.note(done && !error && rdata === op.data, $sformatf(
+                "'%s': read %08h, pslverr %0b", op.text, rdata, error));
+      end
+      default: begin
+        sb.note(done && error && rdata === 32'h0, $sformatf(
+                "'%s': read %08h, pslverr %0b", op.text, rdata, error));
+      end
+    endcase
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] rdata, output bit ok);
+    logic error;
+    bit   done;
+    u_apb.transfer(1'b0, addr, 32'h0, 4'h0, rdata, error, done);
+    ok = done && !error;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb, output bit refused);
+    // verilator lint_off UNUSEDSIGNAL
+    // A write returns no data
+    logic [31:0] rdata;
+    // verilator lint_on UNUSEDSIGNAL
+    logic        error;
+    bit          done;
+    u_apb.transfer(1'b1, addr, wdata, strb, rdata, error, done);
+    refused = !done || error;
+  endtask
+
+  // Operations before the stream run back to back after an edge
+  task automatic run_setup_ops();
+    foreach (ops[i]) begin
+      if (ops[i].cycle < 0) apb_check(ops[i]);
+    end
+  endtask
+
+  // An operation at cycle c has its access phase in stream cycle c, so a write
+  // takes effect at the edge that ends cycle c, as a hit word of cycle c does.
+  // Right after an edge, current_cycle() still gives the cycle that just
+  // ended. Operations at or after stop_cycle are left out.
+  task automatic run_stream_ops(input longint stop_cycle);
+    @(posedge clk);
+    foreach (ops[i]) begin
+      if (ops[i].cycle < 0) continue;
+      if (stop_cycle >= 0 && ops[i].cycle + 2 >= stop_cycle) break;
+      while (current_cycle() + 2 < ops[i].cycle && !ops_abort) @(posedge clk);
+      if (ops_abort) break;
+      if (current_cycle() + 2 > ops[i].cycle) begin
+        $display("WARNING '%s' starts late, its access phase is in stream cycle %0d", ops[i].text,
+                 current_cycle() + 2);
+      end
+      apb_check(ops[i]);
+    end
+    ops_done = 1'b1;
+  endtask
+
+  // Stream cycle of the current cycle, -1 before the stream starts
+  function automatic longint current_cycle();
+    return stream_on ? stream_cycle : -1;
+  endfunction
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic start_stream();
+    ops_done  = 1'b0;
+    ops_abort = 1'b0;
+    @(posedge clk);
+    play <= 1'b1;
+  endtask
+
+  task automatic stop_stream();
+    @(posedge clk);
+    play <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // The stream and the output run until the reset, which is held for a few
+  // cycles while the hit words keep coming. Right after the block leaves
+  // reset, an APB read in its first cycle must complete without wait state.
+  task automatic reset_under_traffic(input longint reset_at, input int reset_cycles);
+    logic [31:0] rdata;
+    bit          ok;
+    bit          refused;
+
+    run_setup_ops();
+    apb_write(ADDR_SCRATCH, SCRATCH_PATTERN, 4'hF, refused);
+    sb.note(!refused, "SCRATCH write before the reset refused");
+    start_stream();
+    fork
+      run_stream_ops(reset_at);
+    join_none
+    @(negedge clk);
+    while (current_cycle() < reset_at) @(negedge clk);
+    ops_abort = 1'b1;
+    rst_n = 1'b0;
+    $display("INFO reset asserted in stream cycle %0d", current_cycle());
+    wait_cycles(reset_cycles);
+    sb.check_head_and_clear();
+    play <= 1'b0;
+    wait (ops_done);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // The block leaves reset at the second edge
+    @(posedge clk);
+    @(posedge clk);
+    apb_read(ADDR_ID, rdata, ok);
+    sb.note(ok && rdata == ID_EXPECTED, $sformatf(
+            "first read after reset: ID %08h, ok %0b", rdata, ok));
+    sb.note(u_apb.errors == 0, "first read after reset had a wait state");
+    apb_read(ADDR_SCRATCH, rdata, ok);
+    sb.note(ok && rdata == 32'h0, $sformatf("SCRATCH after reset: %08h, ok %0b", rdata, ok));
+    apb_write(ADDR_SCRATCH, SCRATCH_PATTERN, 4'h7, refused);
+    sb.note(refused, "SCRATCH write with a partial pstrb not refused");
+    apb_read(ADDR_SCRATCH, rdata, ok);
+    sb.note(ok && rdata == 32'h0, $sformatf("SCRATCH after refused write: %08h", rdata));
+  endtask
+
+  // COUNTERS
+  task automatic read_counters();
+    string names[] = '{
+        "EV_HITS1",
+        "EV_HITS2",
+        "EV_HITS3",
+        "EV_HITS4",
+        "EV_HITS5",
+        "EV_HITS6",
+        "EV_SEEDS_A",
+        "EV_SEEDS_B",
+        "EV_HALTS_A",
+        "EV_HALTS_B",
+        "EV_NOROAD_A",
+        "EV_NOROAD_B",
+        "EV_CANDS",
+        "EV_TRACKS",
+        "EV_INFO",
+        "EV_PREFIX",
+        "EV_LOOP_A",
+        "EV_LOOP_B",
+        "TOT_EVENTS",
+        "TOT_MALFORMED",
+        "TOT_CUT",
+        "TOT_TRUNCATED",
+        "TOT_DROPPED",
+        "TOT_WINDOW_DROPS",
+        "TOT_FRAME_DROPS",
+        "TOT_CHI_DROPS",
+        "TOT_MINHIT_DROPS",
+        "TOT_SEEDS_A",
+        "TOT_SEEDS_B",
+        "TOT_LOOP_A",
+        "TOT_LOOP_B"
+    };
+    logic [15:0] addr;
+    logic [31:0] value;
+    bit ok;
+    int fd;
+
+    fd = $fopen({dir, "/counters.txt"}, "w");
+    sb.note(fd != 0, $sformatf("cannot write %s/counters.txt", dir));
+    foreach (names[i]) begin
+      addr = (i < 18) ? 16'(16'h0100 + 4 * i) : 16'(16'h0180 + 4 * (i - 18));
+      apb_read(addr, value, ok);
+      sb.note(ok, $sformatf("counter %s at 0x%04h refused", names[i], addr));
+      if (fd != 0) $fdisplay(fd, "%s %08h", names[i], value);
+    end
+    if (fd != 0) $fclose(fd);
+  endtask
+
+  // END OF RUN
+  function automatic int unsigned bfm_errors();
+    int unsigned total;
+    total = u_sink.errors + u_apb.errors;
+    foreach (src_errors[j]) total += src_errors[j];
+    return total;
+  endfunction
+
+  task automatic finish_run();
+    string case_path;
+    string root;
+    string command;
+    int    status;
+
+    run_over = 1'b1;
+    sb.finish();
+    sb.write_observed({dir, "/observed.txt"});
+    sb.note(bfm_errors() == 0, $sformatf("%0d protocol or link errors", bfm_errors()));
+
+    // The model checks prefixes, cut events and the targets
+    case_path = arg_string("case", "");
+    root = arg_string("root", ".");
+    if (case_path != "" && arg_int("check", 1) != 0) begin
+      if (case_path[0] != "/") case_path = {root, "/", case_path};
+      command = $sformatf("python3 %s/dv/model/lst_model.py check %s %s", root, case_path, dir);
+      $display("INFO %s", command);
+      $fflush();
+      status = $system(command);
+      sb.note(status == 0, $sformatf("model check exited with %0d", status));
+    end
+
+    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    $fflush();
+    if (sb.failed != 0) $fatal(1, "top-level test failed");
+    $finish;
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    longint reset_at;
+    longint drain_cycles;
+    longint drain_start;
+    bit     loaded;
+
+    // Reset falls after time 0 so that every asynchronous reset sees an edge
+    rst_n = 1'b1;
+    play = 1'b0;
+    reset_checked = 1'b0;
+    run_over = 1'b0;
+    sb = new();
+    dir = run_dir();
+    max_cycles = arg_int("max_cycles", 1000000);
+    drain_cycles = arg_int("drain_cycles", 5000);
+    reset_at = arg_int("reset_at", -1);
+
+    loaded = load_hits({dir, "/hits.txt"}, last_hit_cycle);
+    loaded &= load_regs({dir, "/regs.txt"}, ops);
+    loaded &= sb.load({dir, "/expect.txt"});
+    sb.note(loaded, $sformatf("cannot read the case in %s", dir));
+    if (!loaded) finish_run();
+    $display("INFO %s: %0d APB operations, hits up to stream cycle %0d, %0d events expected", dir,
+             ops.size(), last_hit_cycle, sb.events_expected());
+
+    #(CLOCK_HALF_PERIOD / 2) rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    reset_checked = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait (block_ready);
+    if (reset_at >= 0) reset_under_traffic(reset_at, int'(arg_int("reset_cycles", 4)));
+
+    // Full run
+    @(posedge clk);
+    run_setup_ops();
+    start_stream();
+    fork
+      run_stream_ops(-1);
+    join_none
+    @(negedge clk);
+    while (current_cycle() <= last_hit_cycle) @(negedge clk);
+    wait (ops_done);
+
+    // Drain
+    drain_start = cycle;
+    while (sb.events_observed < sb.events_expected() && cycle - drain_start < drain_cycles) begin
+      @(posedge clk);
+    end
+    wait_cycles(TAIL_CYCLES);
+    $display("INFO drained after %0d cycles, %0d of %0d events", cycle - drain_start,
+             sb.events_observed, sb.events_expected());
+    stop_stream();
+
+    read_counters();
+    finish_run();
+  end
+
+  // RESET BEHAVIOUR
+`ifndef SYNTHESIS
+  a_ports_idle_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_checked)
+    !block_ready |-> s_hit_tready == '0 && !pready && !m_trk_tvalid)
+  else
+    sb.note(1'b0, $sformatf(
+            "cycle %0d in reset: s_hit_tready %b pready %b m_trk_tvalid %b",
+            cycle,
+            s_hit_tready,
+            pready,
+            m_trk_tvalid
+            ));
+
+  a_links_ready :
+  assert property (@(posedge clk) block_ready |-> s_hit_tready == '1)
+  else sb.note(1'b0, $sformatf("cycle %0d: s_hit_tready %b out of reset", cycle, s_hit_tready));
+`endif
+
+endmodule

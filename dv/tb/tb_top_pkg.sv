@@ -1,0 +1,426 @@
+package tb_top_pkg;
+
+  localparam int NUM_LAYERS = 6;
+  localparam int WORD_TYPE_TRAILER = 7;
+  localparam int SHOWN_MISMATCHES = 20;
+
+  // A $sscanf in Verilator returns -1 when a line has fewer fields than the
+  // format, so lines are split into words here.
+  function automatic void split_words(string line, ref string words[$]);
+    int start;
+    words.delete();
+    start = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] inside {" ", "\t", "\n", 8'd13}) begin
+        if (start >= 0) words.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+  endfunction
+
+  // RUN ARGUMENTS
+  // A plusarg on the command line wins over the same one in <dir>/tb.txt.
+  string file_args[string];
+  bit file_args_loaded;
+
+  function automatic string run_dir();
+    string dir;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    return dir;
+  endfunction
+
+  function automatic void load_file_args();
+    int    fd;
+    string line;
+    string words[$];
+    string token;
+    int    split;
+    if (file_args_loaded) return;
+    file_args_loaded = 1'b1;
+    fd = $fopen({run_dir(), "/tb.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      token = words[0];
+      if (token.len() < 2 || token[0] != "+") continue;
+      split = 0;
+      for (int i = 1; i < token.len(); i++) begin
+        if (token[i] == "=") begin
+          split = i;
+          break;
+        end
+      end
+      if (split == 0) file_args[token.substr(1, token.len()-1)] = "1";
+      else file_args[token.substr(1, split-1)] = token.substr(split + 1, token.len() - 1);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic longint arg_int(string name, longint default_value);
+    longint value;
+    load_file_args();
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    if (file_args.exists(name) && $sscanf(file_args[name], "%d", value) == 1) return value;
+    return default_value;
+  endfunction
+
+  function automatic string arg_string(string name, string default_value);
+    string value;
+    load_file_args();
+    if ($value$plusargs({name, "=%s"}, value)) return value;
+    if (file_args.exists(name)) return file_args[name];
+    return default_value;
+  endfunction
+
+  // STIMULUS
+  // Hit words per layer, with the stream cycle each is valid in
+  logic [63:0] hit_word[NUM_LAYERS][$];
+  longint hit_cycle[NUM_LAYERS][$];
+
+  function automatic bit load_hits(string path, output longint last_cycle);
+    int            fd;
+    string         line;
+    string         words    [$];
+    longint        cycle;
+    int            layer;
+    logic   [63:0] word;
+    longint        previous;
+    bit            ok;
+    ok = 1'b1;
+    last_cycle = -1;
+    previous = -1;
+    for (int j = 0; j < NUM_LAYERS; j++) begin
+      hit_word[j].delete();
+      hit_cycle[j].delete();
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR cannot open %s", path);
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 3) begin
+        $display("ERROR %s: bad line '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      void'($sscanf(words[0], "%d", cycle));
+      void'($sscanf(words[1], "%d", layer));
+      void'($sscanf(words[2], "%h", word));
+      if (layer < 1 || layer > NUM_LAYERS || cycle < previous) begin
+        $display("ERROR %s: bad line '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      if (hit_cycle[layer-1].size() != 0 && hit_cycle[layer-1][$] == cycle) begin
+        $display("ERROR %s: two words for layer %0d in cycle %0d", path, layer, cycle);
+        ok = 1'b0;
+        continue;
+      end
+      hit_word[layer-1].push_back(word);
+      hit_cycle[layer-1].push_back(cycle);
+      previous   = cycle;
+      last_cycle = cycle;
+    end
+    $fclose(fd);
+    return ok;
+  endfunction
+
+  // REGISTER OPERATIONS
+  typedef enum int {
+    APB_WRITE,
+    APB_WRITE_REFUSED,
+    APB_READ,
+    APB_READ_REFUSED
+  } apb_op_kind_e;
+
+  typedef struct {
+    apb_op_kind_e kind;
+    longint       cycle;  // -1 before the hit stream
+    logic [15:0]  addr;
+    logic [31:0]  data;
+    string        text;
+  } apb_op_t;
+
+  function automatic bit load_regs(string path, ref apb_op_t ops[$]);
+    int      fd;
+    string   line;
+    string   token [$];
+    int      count;
+    int      first;
+    apb_op_t op;
+    bit      ok;
+    ok = 1'b1;
+    ops.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR cannot open %s", path);
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      split_words(line, token);
+      count = token.size();
+      if (count < 1 || token[0][0] == "#") continue;
+      first = 0;
+      op.cycle = -1;
+      op.data = '0;
+      op.text = line;
+      if (line.len() > 0 && line[line.len()-1] == "\n") op.text = line.substr(0, line.len() - 2);
+      if (token[0][0] == "@") begin
+        void'($sscanf(token[0].substr(1, token[0].len() - 1), "%d", op.cycle));
+        first = 1;
+      end
+      if (count - first < 2) begin
+        $display("ERROR %s: bad line '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      void'($sscanf(token[first+1], "%h", op.addr));
+      if (count - first >= 3) void'($sscanf(token[first+2], "%h", op.data));
+      case (token[first])
+        "W":  op.kind = APB_WRITE;
+        "WE": op.kind = APB_WRITE_REFUSED;
+        "R":  op.kind = APB_READ;
+        "RE": op.kind = APB_READ_REFUSED;
+        default: begin
+          $display("ERROR %s: unknown operation '%s'", path, line);
+          ok = 1'b0;
+          continue;
+        end
+      endcase
+      if (op.kind != APB_READ_REFUSED && count - first < 3) begin
+        $display("ERROR %s: missing data in '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      ops.push_back(op);
+    end
+    $fclose(fd);
+    return ok;
+  endfunction
+
+  // SCOREBOARD
+  // verilator lint_off DECLFILENAME
+  // The scoreboard is the only class and lives with the helpers that load its files
+  class tb_scoreboard;
+    typedef struct {
+      logic [63:0] word;
+      bit          skip;
+    } expect_line_t;
+
+    expect_line_t        expected             [$];
+    int                  event_first          [$];  // index of the first line of each event
+    logic         [63:0] observed             [$];
+    int                  observed_event_first;
+    int                  events_observed;
+    int                  passed;
+    int                  failed;
+    int                  shown;
+
+    function automatic bit load(string path);
+      int           fd;
+      string        line;
+      string        words          [$];
+      string        first;
+      string        second;
+      int           count;
+      expect_line_t entry;
+      bit           at_event_start;
+      expected.delete();
+      event_first.delete();
+      at_event_start = 1'b1;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        $display("ERROR cannot open %s", path);
+        return 1'b0;
+      end
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        split_words(line, words);
+        count = words.size();
+        if (count < 1) continue;
+        first = words[0];
+        if (count > 1) second = words[1];
+        entry.skip = (first == "?");
+        if (entry.skip && count < 2) begin
+          $display("ERROR %s: bad line '%s'", path, line);
+          return 1'b0;
+        end
+        void'($sscanf(entry.skip ? second : first, "%h", entry.word));
+        if (at_event_start) event_first.push_back(expected.size());
+        expected.push_back(entry);
+        at_event_start = (entry.word[63:61] == 3'(WORD_TYPE_TRAILER));
+      end
+      $fclose(fd);
+      if (!at_event_start) begin
+        $display("ERROR %s: the last event has no trailer", path);
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function automatic int events_expected();
+      return event_first.size();
+    endfunction
+
+    function automatic void note(bit ok, string message);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        if (shown < SHOWN_MISMATCHES) $display("FAIL %s", message);
+        else if (shown == SHOWN_MISMATCHES) $display("FAIL (further failures not shown)");
+        shown++;
+      end
+    endfunction
+
+    function automatic int expected_size(int event_index);
+      if (event_index + 1 < event_first.size())
+        return event_first[event_index+1] - event_first[event_index];
+      return expected.size() - event_first[event_index];
+    endfunction
+
+    function automatic string word_place(int event_index, int word_index, logic [7:0] tag);
+      return $sformatf("event %0d tag 0x%02h word %0d", event_index, tag, word_index);
+    endfunction
+
+    // Compare one closed event of the observed stream with its expected event.
+    // Where the expected event has lines that are not compared and the lengths
+    // differ, only the lines before the first such line are compared, because
+    // the rest is checked against the trailer's prefixes by the model.
+    function automatic void compare_event(int event_index);
+      int         observed_size;
+      int         expect_size;
+      int         first;
+      int         compare_limit;
+      bit         has_skip;
+      logic [7:0] tag;
+      observed_size = observed.size() - observed_event_first;
+      if (event_index >= event_first.size()) begin
+        note(1'b0, $sformatf(
+             "extra event %0d, header %016h, %0d words",
+             event_index,
+             observed[observed_event_first],
+             observed_size
+             ));
+        return;
+      end
+      first = event_first[event_index];
+      expect_size = expected_size(event_index);
+      tag = expected[first].word[60:53];
+      has_skip = 1'b0;
+      compare_limit = expect_size;
+      for (int i = 0; i < expect_size; i++) begin
+        if (expected[first+i].skip) begin
+          if (!has_skip) compare_limit = i;
+          has_skip = 1'b1;
+        end
+      end
+      if (has_skip && observed_size == expect_size) compare_limit = expect_size;
+      if (!has_skip) begin
+        note(observed_size == expect_size, $sformatf(
+             "%s: %0d words observed, %0d expected",
+             word_place(
+                 event_index, 0, tag
+             ),
+             observed_size,
+             expect_size
+             ));
+      end
+      for (int i = 0; i < compare_limit && i < observed_size; i++) begin
+        if (expected[first+i].skip) continue;
+        note(observed[observed_event_first+i] === expected[first+i].word, $sformatf(
+             "%s: expected %016h observed %016h",
+             word_place(
+                 event_index, i, tag
+             ),
+             expected[first+i].word,
+             observed[observed_event_first+i]
+             ));
+      end
+    endfunction
+
+    function automatic void observe(logic [63:0] word, logic last);
+      int word_index;
+      word_index = observed.size() - observed_event_first;
+      observed.push_back(word);
+      note(last === (word[63:61] == 3'(WORD_TYPE_TRAILER)), $sformatf(
+           "event %0d word %0d: tlast %0b on word %016h", events_observed, word_index, last, word));
+      if (last) begin
+        compare_event(events_observed);
+        events_observed++;
+        observed_event_first = observed.size();
+      end
+    endfunction
+
+    // Events closed before a reset have been compared already. The event cut
+    // short by the reset must match the head of its expected event, up to the
+    // first line that is not compared.
+    function automatic void check_head_and_clear();
+      int first;
+      int partial;
+      partial = observed.size() - observed_event_first;
+      if (partial > 0 && events_observed < event_first.size()) begin
+        first = event_first[events_observed];
+        for (int i = 0; i < partial && i < expected_size(events_observed); i++) begin
+          if (expected[first+i].skip) break;
+          note(observed[observed_event_first+i] === expected[first+i].word, $sformatf(
+               "%s before reset: expected %016h observed %016h",
+               word_place(
+                   events_observed, i, expected[first].word[60:53]
+               ),
+               expected[first+i].word,
+               observed[observed_event_first+i]
+               ));
+        end
+      end
+      $display("INFO %0d events and %0d words observed before reset", events_observed, partial);
+      observed.delete();
+      observed_event_first = 0;
+      events_observed = 0;
+    endfunction
+
+    function automatic void finish();
+      if (observed.size() != observed_event_first) begin
+        note(1'b0, $sformatf(
+             "event %0d ends without tlast after %0d words",
+             events_observed,
+             observed.size() - observed_event_first
+             ));
+      end
+      for (int e = events_observed; e < event_first.size(); e++) begin
+        note(1'b0, $sformatf(
+             "%s: event missing", word_place(e, 0, expected[event_first[e]].word[60:53])));
+      end
+    endfunction
+
+    function automatic void write_observed(string path);
+      int fd;
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        note(1'b0, $sformatf("cannot write %s", path));
+        return;
+      end
+      foreach (observed[i]) begin
+        string text;
+        text = $sformatf("%016h", observed[i]);
+        $fdisplay(fd, "%s", text.toupper());
+      end
+      $fclose(fd);
+    endfunction
+  endclass
+  // verilator lint_on DECLFILENAME
+
+endpackage
