@@ -44,8 +44,8 @@ module lst_expand
   localparam int unsigned SPAN_W = 14;  // signed bin arithmetic
   localparam int unsigned HIT_AW = $clog2(CFG.hit_count);
   localparam int unsigned HIT_CW = $clog2(CFG.hit_count + 1);
-  localparam int unsigned BUF_DEPTH = 2 * CFG.hit_count;
-  localparam int unsigned BUF_AW = $clog2(BUF_DEPTH);
+  localparam int unsigned LANES = 2;  // Y hits replayed per cycle
+  localparam int unsigned BANK_AW = HIT_AW;  // half and row inside one bank
   localparam int unsigned BUF_W = 64;
   localparam int unsigned HIT_W = $bits(lst_hit_t);
   localparam int unsigned PLAN_DEPTH = 8;  // roads between request and replay
@@ -78,7 +78,7 @@ module lst_expand
   } road_info_t;
 
   typedef struct packed {
-    logic              trip;      // a Y hit is read for this token
+    logic [LANES-1:0]  trip;      // per lane, a Y hit is read for this token
     logic              seed_end;  // last token of the seed hit
     cnt_t              seed_idx;
     logic [ROAD_W-1:0] road;
@@ -154,16 +154,18 @@ module lst_expand
   logic [HIT_AW-1:0] replay_idx;
   logic [1:0] replay_lasts;
   logic buf_re;
-  logic [BUF_AW-1:0] buf_raddr;
+  logic [BANK_AW-1:0] buf_raddr;
   // verilator lint_off UNUSEDSIGNAL
-  logic [BUF_W-1:0] buf_rdata;  // hit in the low bits, rest padding
+  logic [LANES-1:0][BUF_W-1:0] buf_rdata;  // hit in the low bits, rest padding
   // verilator lint_on UNUSEDSIGNAL
   logic [BUF_W-1:0] buf_wdata;
+  logic [BANK_AW-1:0] buf_waddr;
 
   // REPLAY CONTROL
   logic need_y;
   logic y_ready;
   logic [HIT_CW-1:0] y_count;
+  logic second_y;  // lane 1 holds a Y hit this cycle
   logic replay_go;
   logic x_done;
   logic road_done;
@@ -178,36 +180,42 @@ module lst_expand
 
   logic trip_valid;
   token_t trip_tok;
-  lst_hit_t trip_y;
+  lst_hit_t [LANES-1:0] trip_y;
   logic signed [DZ_W-1:0] trip_dzx;
-  logic signed [DZ_W-1:0] trip_dzy;
+  logic signed [DZ_W-1:0] trip_dzy[LANES];
   logic trip_load;
 
+  // S and X products are shared by the lanes, Y products are per lane
   logic prod_valid;
   token_t prod_tok;
-  lst_hit_t prod_y;
-  logic signed [PHI_PROD_W-1:0] prod_par[4][3];
-  logic signed [RZ_PROD_W-1:0] prod_rz[2];
+  lst_hit_t [LANES-1:0] prod_y;
+  logic signed [PHI_PROD_W-1:0] prod_sx[4][2];
+  logic signed [PHI_PROD_W-1:0] prod_py[LANES][4];
+  logic signed [RZ_PROD_W-1:0] prod_rzx;
+  logic signed [RZ_PROD_W-1:0] prod_rzy[LANES];
   logic prod_load;
 
   logic sum_valid;
   token_t sum_tok;
-  lst_hit_t sum_y;
-  logic signed [SUM_W-1:0] sum_par[4];
+  lst_hit_t [LANES-1:0] sum_y;
+  logic signed [SUM_W-1:0] sum_par[LANES][4];
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [RZ_DIFF_W-1:0] sum_rz;  // unused without the R-z filter
+  logic signed [RZ_DIFF_W-1:0] sum_rz[LANES];  // unused without the R-z filter
   // verilator lint_on UNUSEDSIGNAL
   logic sum_load;
 
   logic res_valid;
-  logic res_emit;
-  lst_trip_t res;
+  logic [LANES-1:0] res_emit;
+  lst_trip_t [LANES-1:0] res;
   logic res_load;
-  logic next_emit;
-  lst_trip_t next_res;
+  logic res_pop;
+  logic [LANES-1:0] next_emit;
+  lst_trip_t [LANES-1:0] next_res;
+  logic [LANES-1:0] pass;
 
-  logic [3:0][2:0][PHI_W:0] par_in;
-  logic rz_pass;
+  logic [3:0][1:0][PHI_W:0] par_sx;
+  logic [LANES-1:0][3:0][PHI_W:0] par_y;
+  logic [LANES-1:0] rz_pass;
 
   // STAGE 0: ROAD REGISTER
   assign plan_push = plan_valid && info_in_ready
@@ -450,6 +458,7 @@ module lst_expand
   assign fill_done = fill_take && rd_rsp[LAYER_Y].last && (fill_lasts + 2'd1 == ycnt);
   assign ycnt_pop = fill_done;
   assign buf_wdata = BUF_W'(rd_rsp[LAYER_Y].hit);
+  assign buf_waddr = {fill_half, fill_idx[HIT_AW-1:1]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,24 +494,28 @@ module lst_expand
     end
   end
 
-  lst_ram_1r1w #(
-      .WIDTH(BUF_W),
-      .DEPTH(BUF_DEPTH)
-  ) u_ybuf (
-      .clk  (clk),
-      .re   (buf_re),
-      .raddr(buf_raddr),
-      .rdata(buf_rdata),
-      .we   (fill_take),
-      .waddr({fill_half, fill_idx}),
-      .wdata(buf_wdata)
-  );
+  // Even and odd Y hits go to separate banks, so two are read per cycle
+  for (genvar b = 0; b < LANES; b++) begin : g_ybank
+    lst_ram_1r1w #(
+        .WIDTH(BUF_W),
+        .DEPTH(2 ** BANK_AW)
+    ) u_ybuf (
+        .clk  (clk),
+        .re   (buf_re),
+        .raddr(buf_raddr),
+        .rdata(buf_rdata[b]),
+        .we   (fill_take && (fill_idx[0] == 1'(b))),
+        .waddr(buf_waddr),
+        .wdata(buf_wdata)
+    );
+  end
 
   // REPLAY
   // Every X hit of the road meets every buffered Y hit, X in the outer loop.
   assign need_y    = (info.nreq_y != '0);
   assign y_ready   = !need_y || half_full[replay_half];
   assign y_count   = need_y ? half_count[replay_half] : '0;
+  assign second_y  = (HIT_CW'(replay_idx) + HIT_CW'(1) < y_count);
   assign replay_go = info_valid && y_ready && tok_load && ((info.nreq_x == '0) || xhit_valid);
 
   always_comb begin
@@ -514,13 +527,13 @@ module lst_expand
         road_done = 1'b1;
       end else begin
         buf_re = (y_count != '0);
-        x_done = (y_count == '0) || (HIT_CW'(replay_idx) + 1'b1 == y_count);
+        x_done = (y_count == '0) || !second_y || (HIT_CW'(replay_idx) + HIT_CW'(2) == y_count);
         road_done = x_done && xhit.last && (replay_lasts + 2'd1 == info.nreq_x);
       end
     end
   end
 
-  assign buf_raddr = {replay_half, replay_idx};
+  assign buf_raddr = {replay_half, replay_idx[HIT_AW-1:1]};
   assign xhit_pop  = x_done;
   assign info_pop  = road_done;
   assign half_free = road_done && need_y;
@@ -535,7 +548,7 @@ module lst_expand
       replay_idx   <= '0;
       replay_lasts <= '0;
     end else begin
-      if (buf_re) replay_idx <= x_done ? '0 : replay_idx + 1'b1;
+      if (buf_re) replay_idx <= x_done ? '0 : replay_idx + HIT_AW'(LANES);
       if (x_done && xhit.last) replay_lasts <= replay_lasts + 2'd1;
       if (road_done) begin
         replay_lasts <= '0;
@@ -546,7 +559,7 @@ module lst_expand
 
   always_comb begin
     token          = '0;
-    token.trip     = buf_re;
+    token.trip     = {buf_re && second_y, buf_re};
     token.seed_end = road_done && info.last;
     token.seed_idx = info.seed.seed_idx;
     token.road     = info.road;
@@ -557,10 +570,12 @@ module lst_expand
     token.kc       = info.kc;
   end
 
-  assign token_valid = replay_go && (token.trip || token.seed_end);
+  assign token_valid = replay_go && (token.trip[0] || token.seed_end);
 
   // STAGE F: TOKEN, Y HIT FROM THE BUFFER
-  assign res_load = !res_valid || out_ready || !res_emit;
+  // The result stage holds both lanes and sends them out one at a time
+  assign res_pop = out_valid && out_ready;
+  assign res_load = !res_valid || (res_emit == '0) || (res_pop && (res_emit != '1));
   assign sum_load = !sum_valid || res_load;
   assign prod_load = !prod_valid || sum_load;
   assign trip_load = !trip_valid || prod_load;
@@ -596,9 +611,11 @@ module lst_expand
   always_ff @(posedge clk) begin
     if (trip_load && tok_valid) begin
       trip_tok <= tok;
-      trip_y   <= lst_hit_t'(buf_rdata[HIT_W-1:0]);
       trip_dzx <= DZ_W'(tok.hit_x.z) - DZ_W'(tok.hit_s.z);
-      trip_dzy <= DZ_W'(signed'(buf_rdata[Z_W-1:0])) - DZ_W'(tok.hit_s.z);
+      for (int b = 0; b < LANES; b++) begin
+        trip_y[b]   <= lst_hit_t'(buf_rdata[b][HIT_W-1:0]);
+        trip_dzy[b] <= DZ_W'(signed'(buf_rdata[b][Z_W-1:0])) - DZ_W'(tok.hit_s.z);
+      end
     end
   end
 
@@ -606,9 +623,11 @@ module lst_expand
   // Inputs S, X, Y are the phi strips for curvature and phi0, z for the rest
   always_comb begin
     for (int j = 0; j < 4; j++) begin
-      par_in[j][0] = (j < 2) ? {1'b0, trip_tok.hit_s.phi} : (PHI_W + 1)'(trip_tok.hit_s.z);
-      par_in[j][1] = (j < 2) ? {1'b0, trip_tok.hit_x.phi} : (PHI_W + 1)'(trip_tok.hit_x.z);
-      par_in[j][2] = (j < 2) ? {1'b0, trip_y.phi} : (PHI_W + 1)'(trip_y.z);
+      par_sx[j][0] = (j < 2) ? {1'b0, trip_tok.hit_s.phi} : (PHI_W + 1)'(trip_tok.hit_s.z);
+      par_sx[j][1] = (j < 2) ? {1'b0, trip_tok.hit_x.phi} : (PHI_W + 1)'(trip_tok.hit_x.z);
+      for (int b = 0; b < LANES; b++) begin
+        par_y[b][j] = (j < 2) ? {1'b0, trip_y[b].phi} : (PHI_W + 1)'(trip_y[b].z);
+      end
     end
   end
 
@@ -617,12 +636,17 @@ module lst_expand
       prod_tok <= trip_tok;
       prod_y   <= trip_y;
       for (int j = 0; j < 4; j++) begin
-        for (int i = 0; i < 3; i++) begin
-          prod_par[j][i] <= PHI_PROD_W'(tab.seed_coef[j][i]) * PHI_PROD_W'(signed'(par_in[j][i]));
+        for (int i = 0; i < 2; i++) begin
+          prod_sx[j][i] <= PHI_PROD_W'(tab.seed_coef[j][i]) * PHI_PROD_W'(signed'(par_sx[j][i]));
+        end
+        for (int b = 0; b < LANES; b++) begin
+          prod_py[b][j] <= PHI_PROD_W'(tab.seed_coef[j][2]) * PHI_PROD_W'(signed'(par_y[b][j]));
         end
       end
-      prod_rz[0] <= RZ_PROD_W'(trip_dzy) * RZ_PROD_W'(tab.rz.drx);
-      prod_rz[1] <= RZ_PROD_W'(trip_dzx) * RZ_PROD_W'(tab.rz.dry);
+      prod_rzx <= RZ_PROD_W'(trip_dzx) * RZ_PROD_W'(tab.rz.dry);
+      for (int b = 0; b < LANES; b++) begin
+        prod_rzy[b] <= RZ_PROD_W'(trip_dzy[b]) * RZ_PROD_W'(tab.rz.drx);
+      end
     end
   end
 
@@ -631,51 +655,64 @@ module lst_expand
     if (sum_load && prod_valid) begin
       sum_tok <= prod_tok;
       sum_y   <= prod_y;
-      for (int j = 0; j < 4; j++) begin
-        sum_par[j] <= SUM_W'(prod_par[j][0]) + SUM_W'(prod_par[j][1]) + SUM_W'(prod_par[j][2])
-            + SUM_W'(2048);
+      for (int b = 0; b < LANES; b++) begin
+        for (int j = 0; j < 4; j++) begin
+          sum_par[b][j] <= SUM_W'(prod_sx[j][0]) + SUM_W'(prod_sx[j][1]) + SUM_W'(prod_py[b][j])
+              + SUM_W'(2048);
+        end
+        sum_rz[b] <= RZ_DIFF_W'(prod_rzy[b]) - RZ_DIFF_W'(prod_rzx);
       end
-      sum_rz <= RZ_DIFF_W'(prod_rz[0]) - RZ_DIFF_W'(prod_rz[1]);
     end
   end
 
   // STAGE A4: ROUNDING, SATURATION AND R-Z TEST
-  if (CFG.rz_en) begin : g_rz
-    logic [RZ_DIFF_W-1:0] rz_abs;
-    assign rz_abs  = sum_rz[RZ_DIFF_W-1] ? RZ_DIFF_W'(-sum_rz) : RZ_DIFF_W'(sum_rz);
-    assign rz_pass = (32'(rz_abs) <= tab.rz.tol);
-  end else begin : g_no_rz
-    assign rz_pass = 1'b1;
-  end
+  // The seed's end rides on the lane of the last pair, as an empty item if
+  // that pair fails, to keep the item stream of the one-lane replay
+  assign next_emit[0] = pass[0] || (sum_tok.seed_end && !sum_tok.trip[1]);
+  assign next_emit[1] = pass[1] || (sum_tok.seed_end && sum_tok.trip[1]);
 
-  always_comb begin
-    next_emit         = (sum_tok.trip && rz_pass) || sum_tok.seed_end;
-    next_res          = '0;
-    next_res.seed_idx = sum_tok.seed_idx;
-    next_res.last     = sum_tok.seed_end;
-    next_res.none     = !(sum_tok.trip && rz_pass);
-    if (sum_tok.trip && rz_pass) begin
-      next_res.road     = sum_tok.road;
-      next_res.hit_s    = sum_tok.hit_s;
-      next_res.hit_x    = sum_tok.hit_x;
-      next_res.hit_y    = sum_y;
-      next_res.ka       = sum_tok.ka;
-      next_res.kb       = sum_tok.kb;
-      next_res.kc       = sum_tok.kc;
-      next_res.par.curv = saturate(sum_par[0]);
-      next_res.par.phi0 = saturate(sum_par[1]);
-      next_res.par.z0   = saturate(sum_par[2]);
-      next_res.par.tanl = saturate(sum_par[3]);
+  for (genvar b = 0; b < LANES; b++) begin : g_lane
+    if (CFG.rz_en) begin : g_rz
+      logic [RZ_DIFF_W-1:0] rz_abs;
+      assign rz_abs = sum_rz[b][RZ_DIFF_W-1] ? RZ_DIFF_W'(-sum_rz[b]) : RZ_DIFF_W'(sum_rz[b]);
+      assign rz_pass[b] = (32'(rz_abs) <= tab.rz.tol);
+    end else begin : g_no_rz
+      assign rz_pass[b] = 1'b1;
+    end
+
+    assign pass[b] = sum_tok.trip[b] && rz_pass[b];
+
+    always_comb begin
+      next_res[b]          = '0;
+      next_res[b].seed_idx = sum_tok.seed_idx;
+      next_res[b].none     = !pass[b];
+      next_res[b].last     = sum_tok.seed_end && ((b == 1) || !sum_tok.trip[1]);
+      if (pass[b]) begin
+        next_res[b].road     = sum_tok.road;
+        next_res[b].hit_s    = sum_tok.hit_s;
+        next_res[b].hit_x    = sum_tok.hit_x;
+        next_res[b].hit_y    = sum_y[b];
+        next_res[b].ka       = sum_tok.ka;
+        next_res[b].kb       = sum_tok.kb;
+        next_res[b].kc       = sum_tok.kc;
+        next_res[b].par.curv = saturate(sum_par[b][0]);
+        next_res[b].par.phi0 = saturate(sum_par[b][1]);
+        next_res[b].par.z0   = saturate(sum_par[b][2]);
+        next_res[b].par.tanl = saturate(sum_par[b][3]);
+      end
     end
   end
 
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_emit <= 1'b0;
+      res_emit <= '0;
     end else if (flush) begin
-      res_emit <= 1'b0;
-    end else if (res_load && sum_valid) begin
-      res_emit <= next_emit;
+      res_emit <= '0;
+    end else if (res_load) begin
+      res_emit <= sum_valid ? next_emit : '0;
+    end else if (res_pop) begin
+      res_emit[0] <= 1'b0;
     end
   end
 
@@ -691,8 +728,8 @@ module lst_expand
     return par_t'(shifted);
   endfunction
 
-  assign out_valid = res_valid && res_emit;
-  assign out       = res;
+  assign out_valid = res_valid && (res_emit != '0);
+  assign out       = res_emit[0] ? res[0] : res[1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -152,6 +152,7 @@ module tb_expand;
   int         trip_count;
   int         phase_start;
   int         formed;
+  int         roads_in;
 
   function automatic string trip_text(input lst_trip_t t);
     return $sformatf(
@@ -186,6 +187,7 @@ module tb_expand;
         formed += all.size();
         foreach (trips[i]) expected.push_back(trips[i]);
         if (first_in < 0) first_in = cycle;
+        roads_in++;
       end
       if (out_valid && out_ready) begin
         if (expected.size() == 0) begin
@@ -208,8 +210,44 @@ module tb_expand;
   int valid_percent;
   int ready_percent;
 
+  // The stimulus and the backpressure draw from their own generators. The store
+  // models draw from $urandom at times set by the design, so sharing that stream
+  // would make the stimulus depend on how fast the design runs.
+  longint unsigned stim_state;
+  longint unsigned ready_state;
+
+  function automatic int unsigned mix(input longint unsigned state);
+    longint unsigned z;
+    z = state;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    z = z ^ (z >> 31);
+    return z[63:32];
+  endfunction
+
+  function automatic int unsigned stim_random();
+    stim_state += 64'h9E37_79B9_7F4A_7C15;
+    return mix(stim_state);
+  endfunction
+
+  function automatic int unsigned ready_random();
+    ready_state += 64'h9E37_79B9_7F4A_7C15;
+    return mix(ready_state);
+  endfunction
+
+  // Same bounds as $urandom_range, either order
+  function automatic int unsigned stim_range(input int unsigned high, input int unsigned low = 0);
+    int unsigned swap;
+    if (high < low) begin
+      swap = high;
+      high = low;
+      low  = swap;
+    end
+    return low + stim_random() % (high - low + 1);
+  endfunction
+
   always @(negedge clk) begin
-    out_ready <= ($urandom_range(99) < ready_percent);
+    out_ready <= (ready_random() % 100 < ready_percent);
   end
 
   function automatic void set_layers(input hit_list_t x, input hit_list_t y);
@@ -227,17 +265,17 @@ module tb_expand;
     foreach (y[i]) bitmap_y[y[i].bin] = 1'b1;
   endfunction
 
-  // $urandom_range takes unsigned bounds, so negative ones go through here
+  // stim_range takes unsigned bounds, so negative ones go through here
   function automatic int random_int(input int low, input int high);
-    return low + int'($urandom_range(high - low));
+    return low + int'(stim_range(high - low));
   endfunction
 
   function automatic lst_hit_t make_hit(input int id, input int bin);
     lst_hit_t h;
     h.id  = hit_id_t'(id);
     h.bin = bin_t'(bin);
-    h.phi = phi_t'((bin << 3) + $urandom_range(7));
-    h.z   = z_t'(int'($urandom_range(600)) - 300);
+    h.phi = phi_t'((bin << 3) + stim_range(7));
+    h.z   = z_t'(int'(stim_range(600)) - 300);
     return h;
   endfunction
 
@@ -245,7 +283,7 @@ module tb_expand;
   function automatic hit_list_t random_layer(input int count, input int low, input int high);
     hit_list_t hits;
     for (int i = 0; i < count; i++) begin
-      hits.push_back(make_hit(i, $urandom_range(high, low)));
+      hits.push_back(make_hit(i, stim_range(high, low)));
     end
     return hits;
   endfunction
@@ -254,12 +292,10 @@ module tb_expand;
     lst_eng_tab_t t;
     t = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      t.map[e].pos_en = 1'b1;
-      t.map[e].neg_en = 1'b1;
-      t.map[e].first_x =
-          POS_W'(($urandom_range(9) == 0) ? $urandom_range(127, 122) : $urandom_range(127));
-      t.map[e].first_y =
-          POS_W'(($urandom_range(9) == 0) ? $urandom_range(127, 122) : $urandom_range(127));
+      t.map[e].pos_en  = 1'b1;
+      t.map[e].neg_en  = 1'b1;
+      t.map[e].first_x = POS_W'((stim_range(9) == 0) ? stim_range(127, 122) : stim_range(127));
+      t.map[e].first_y = POS_W'((stim_range(9) == 0) ? stim_range(127, 122) : stim_range(127));
       case (mask_kind)
         1: begin
           t.map[e].mask_x = 4'b1111;
@@ -270,25 +306,25 @@ module tb_expand;
           t.map[e].mask_y = 4'b0001;
         end
         default: begin
-          t.map[e].mask_x = 4'($urandom_range(15, 1));
-          t.map[e].mask_y = 4'($urandom_range(15, 1));
+          t.map[e].mask_x = 4'(stim_range(15, 1));
+          t.map[e].mask_y = 4'(stim_range(15, 1));
         end
       endcase
     end
-    t.align[0].reverse = 1'($urandom_range(1));
-    t.align[1].reverse = 1'($urandom_range(1));
+    t.align[0].reverse = 1'(stim_range(1));
+    t.align[1].reverse = 1'(stim_range(1));
     for (int j = 0; j < 4; j++) begin
       for (int i = 0; i < 3; i++) begin
-        t.seed_coef[j][i] = coef_t'($urandom);
+        t.seed_coef[j][i] = coef_t'(stim_random());
       end
     end
     // Extreme coefficients now and then to reach the saturation
-    if ($urandom_range(3) == 0) t.seed_coef[0][0] = coef_t'(18'h1FFFF);
-    if ($urandom_range(3) == 0) t.seed_coef[2][2] = coef_t'(18'h20000);
-    t.rz.drx = 16'($urandom_range(400, 100));
-    t.rz.dry = 16'($urandom_range(700, 200));
-    if ($urandom_range(1) == 1) t.rz.dry = -t.rz.dry;
-    t.rz.tol = 32'($urandom_range(300_000));
+    if (stim_range(3) == 0) t.seed_coef[0][0] = coef_t'(18'h1FFFF);
+    if (stim_range(3) == 0) t.seed_coef[2][2] = coef_t'(18'h20000);
+    t.rz.drx = 16'(stim_range(400, 100));
+    t.rz.dry = 16'(stim_range(700, 200));
+    if (stim_range(1) == 1) t.rz.dry = -t.rz.dry;
+    t.rz.tol = 32'(stim_range(300_000));
     return t;
   endfunction
 
@@ -312,7 +348,7 @@ module tb_expand;
     int base_x;
     int base_y;
     int picked[$];
-    seed = make_hit(idx % HITS, $urandom_range(BINS - 1));
+    seed = make_hit(idx % HITS, stim_range(BINS - 1));
     for (int attempt = 0; attempt < 40 && picked.size() == 0; attempt++) begin
       base_x = random_int(base_low, base_high);
       base_y = random_int(base_low, base_high);
@@ -320,9 +356,17 @@ module tb_expand;
         if (road_fires(CFG, tab, r, base_x, base_y, list_x, list_y)) picked.push_back(r);
       end
     end
-    picked.shuffle();
+    // Shuffle by hand, because shuffle() draws from the shared stream
+    for (int i = picked.size() - 1; i > 0; i--) begin
+      int other;
+      int swap;
+      other = int'(stim_range(i));
+      swap = picked[i];
+      picked[i] = picked[other];
+      picked[other] = swap;
+    end
     if (picked.size() > most) picked = picked[0:most-1];
-    if (picked.size() == 0) picked.push_back($urandom_range(road_high, road_low));
+    if (picked.size() == 0) picked.push_back(stim_range(road_high, road_low));
     picked.sort();
     foreach (picked[i]) begin
       roads.push_back(make_road(seed, idx, base_x, base_y, picked[i], i == picked.size() - 1));
@@ -332,7 +376,7 @@ module tb_expand;
   task automatic send_roads(input lst_road_t roads[$]);
     foreach (roads[i]) begin
       @(negedge clk);
-      while ($urandom_range(
+      while (stim_range(
           99
       ) >= valid_percent) begin
         in_valid = 1'b0;
@@ -370,21 +414,50 @@ module tb_expand;
     @(negedge clk);
   endtask
 
-  // A reverse of 0 or 1 forces both layers, -1 leaves them random
+  // Passing triplets and R-z failures the model predicts for roads first..$
+  function automatic int planned(input lst_road_t roads[$], input int first, output int fails);
+    int count;
+    count = 0;
+    fails = 0;
+    for (int i = first; i < roads.size(); i++) begin
+      trip_list_t trips;
+      trip_list_t all;
+      bit pass[$];
+      trips = expand_road(CFG, tab, roads[i], list_x, list_y);
+      foreach (trips[k]) if (!trips[k].none) count++;
+      all = road_triplets(CFG, tab, roads[i], list_x, list_y, pass);
+      foreach (pass[k]) if (!pass[k]) fails++;
+    end
+    return count;
+  endfunction
+
+  // A reverse of 0 or 1 forces both layers, -1 leaves them random. Tables and
+  // roads are drawn again until the model predicts a triplet, and an R-z
+  // failure when need_fail is set, so that the phase checks cannot meet an
+  // empty phase.
   task automatic random_phase(input string phase, input int seeds, input int mask_kind,
                               input int base_low, input int base_high, input int road_low,
                               input int road_high, input int reverse = -1,
-                              input bit all_pass = 1'b0);
+                              input bit all_pass = 1'b0, input bit need_fail = 1'b0);
     lst_road_t roads[$];
-    tab = random_tab(mask_kind);
-    if (reverse >= 0) begin
-      tab.align[0].reverse = 1'(reverse);
-      tab.align[1].reverse = 1'(reverse);
+    int trips;
+    int fails;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      tab = random_tab(mask_kind);
+      if (reverse >= 0) begin
+        tab.align[0].reverse = 1'(reverse);
+        tab.align[1].reverse = 1'(reverse);
+      end
+      if (all_pass) tab.rz.tol = '1;
+      roads.delete();
+      for (int s = 0; s < seeds; s++) begin
+        add_seed(roads, s, base_low, base_high, road_low, road_high, 4);
+      end
+      trips = planned(roads, 0, fails);
+      if (trips > 0 && (!need_fail || fails > 0)) break;
     end
-    if (all_pass) tab.rz.tol = '1;
-    for (int s = 0; s < seeds; s++) begin
-      add_seed(roads, s, base_low, base_high, road_low, road_high, 4);
-    end
+    check(trips > 0 && (!need_fail || fails > 0), $sformatf(
+          "%s: no stimulus with a triplet found", phase));
     send_roads(roads);
     drain(phase);
   endtask
@@ -397,8 +470,7 @@ module tb_expand;
     int start_count;
     seed = make_hit(0, 0);
     for (int i = 0; i < roads_count; i++) begin
-      roads.push_back(make_road(seed, i, i % base_mod, i % base_mod, $urandom_range(road_high), 1'b1
-                      ));
+      roads.push_back(make_road(seed, i, i % base_mod, i % base_mod, stim_range(road_high), 1'b1));
     end
     start_count = out_count;
     first_in = -1;
@@ -415,11 +487,14 @@ module tb_expand;
     hit_list_t x;
     hit_list_t y;
 
+    stim_state = {$urandom, $urandom};
+    ready_state = {$urandom, $urandom};
     rst_n = 1'b0;
     flush = 1'b0;
     in_valid = 1'b0;
     in = '0;
     first_in = -1;
+    roads_in = 0;
     valid_percent = 70;
     ready_percent = 70;
     latency_min = 1;
@@ -474,7 +549,7 @@ module tb_expand;
     begin
       int fails_before;
       fails_before = rz_fail_seen;
-      random_phase("rz", 30, 0, -20, 120, 0, 127);
+      random_phase("rz", 30, 0, -20, 120, 0, 127, -1, 1'b0, 1'b1);
       check(rz_fail_seen > fails_before, "rz: no triplet failed the R-z test");
       check(none_seen > 0, "rz: no closing item seen");
     end
@@ -521,22 +596,41 @@ module tb_expand;
     end
 
     // Flush in mid-stream
-    roads.delete();
-    tab = random_tab(0);
-    for (int s = 0; s < 20; s++) add_seed(roads, s, -20, 120, 0, 127, 4);
-    fork
-      send_roads(roads);
-      begin
-        repeat (60) @(posedge clk);
-        @(negedge clk);
-        flush = 1'b1;
-        @(negedge clk);
-        flush = 1'b0;
-        expected.delete();
+    // The flush follows the acceptance of half the roads, whatever the design's
+    // speed. The road offered during the flush cycle may be dropped, so only the
+    // roads after it are certain to reach the output. A triplet is made certain
+    // among those, and the phase counts only what comes out after the flush.
+    begin
+      int trips;
+      int fails;
+      int half;
+      int roads_before;
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        tab = random_tab(0);
+        roads.delete();
+        for (int s = 0; s < 20; s++) add_seed(roads, s, -20, 120, 0, 127, 4);
+        trips = planned(roads, roads.size() / 2 + 1, fails);
+        if (trips > 0) break;
       end
-    join
-    in_valid = 1'b0;
-    drain("flush");
+      check(trips > 0, "flush: no stimulus with a triplet after the flush found");
+      half = roads.size() / 2;
+      roads_before = roads_in;
+      fork
+        send_roads(roads);
+        begin
+          wait (roads_in - roads_before >= half);
+          @(negedge clk);
+          flush = 1'b1;
+          @(negedge clk);
+          flush = 1'b0;
+          expected.delete();
+          phase_start = trip_count;
+          formed = 0;
+        end
+      join
+      in_valid = 1'b0;
+      drain("flush");
+    end
 
     // RATES
     // One hit per bin, one bin per layer and road, no stalls
