@@ -26,7 +26,9 @@ so and the known-issues list in the README carries it.
        Layers 4 to 6 use 4 mm bins so that layer 3 sets the sector. Expand
        reads only occupied bins and pairs adjacent ones into one read. The
        vector FIFO is sized from the budget.
-     - ``make test``: the 2,000-event sample (period, truncation, loop rate).
+     - ``make test``, top/sample_2000 (period, truncation, loop rate). It
+       still fails: 45 of 2,000 events are cut and the loop rate is under
+       target.
    * - R2. Dedup emits one track per cycle, but a 64-bit buffer takes one of
        the three track words per cycle, so a 20-track event loses about 13
        tracks.
@@ -38,7 +40,9 @@ so and the known-issues list in the README carries it.
        overrun the two dedup buffers and mix k+2's candidates into k+1.
      - high
      - Processing of k starts only after dedup has finished emitting k-2.
-     - ``make test``: event sequencer unit test (start condition).
+     - The start condition is checked against the model of the sequencer
+       unit test (``make test``, evseq). The directed sequence of a full, an
+       empty and a light event is not yet a test.
    * - R4. A repeated or old header selects the buffer that the engines are
        reading, clears its bitmap and writes its SRAMs during reads.
      - high
@@ -56,19 +60,22 @@ so and the known-issues list in the README carries it.
        Each stage switches when that event reaches it, through an in-band
        marker downstream. The shadow is protected while the commit is in
        flight. The fit coefficients have a shadow bank.
-     - ``make test``: register unit test, sequencer unit test (binding).
+     - ``make test``: register unit test, sequencer unit test (binding),
+       top/map_swap.
    * - R6. With one reader owning a store until its chain ends, A's expand
        can hold layer 1 while B's expand holds layer 4, each waiting on the
        other's projection. Nothing moves until a later header cuts the event.
      - high
      - Each bank serves one hit per cycle, alternating between readers that
        can take a hit. A reader that cannot take one loses its turn.
-     - ``make test``: store unit test with a stalled reader.
+     - ``make test``: store unit test with a stalled reader. The minimal
+       build with a dense bin in both engines' windows is not yet run at the
+       top level.
    * - R7. A 7-bit count wraps at 128 hits in one bin, which then reads back
        empty.
      - medium
      - The count field holds the count minus one.
-     - ``make test``: store unit test, 128 hits in one bin.
+     - ``make test``: store unit test, top/dense_bin, top/layer_129.
    * - R8. With a full dedup buffer, which candidates were dropped depended
        on the fitter's arbitration, and with a full egress buffer a later
        track could fit after an earlier one was dropped. A model could not
@@ -84,7 +91,8 @@ so and the known-issues list in the README carries it.
      - medium
      - Layout runs unit by unit. Coincidence uses one 4-bit slice select per
        road and layer.
-     - ``make pnr`` (not yet run).
+     - ``make pnr``: lst_pse and lst_align routed clean. The other units are
+       not yet routed.
    * - S1. A commit that changes only the road map also swapped the fit
        banks, moving the fitter to an unwritten or stale bank with no flag.
      - high
@@ -130,4 +138,4 @@ so and the known-issues list in the README carries it.
      - The buffer holds 384 tracks, more than two events at the candidate cap
        with their headers and trailers.
      - ``make test``: egress unit test (216-cycle stall after a 128-track
-       event).
+       event), top/all_roads_stall.
