@@ -84,7 +84,8 @@ test: $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS))) | $(filter lint
 	    fi; \
 	  done < $$r; \
 	done; \
-	echo "$$pass passed, $$fail failed"; \
+	[ $$known -eq 0 ] || echo "$$known failed as known issues, each listed in dv/known_issues.txt"; \
+	echo "$$pass passed, $$((fail - known)) failed"; \
 	[ $$fail -eq $$known ] && [ $$((pass + fail)) -gt 0 ]
 
 $(BUILD)/test/%/results: FORCE
