@@ -91,7 +91,7 @@ requirements.
 | Seed hits per loop cycle, engine A / B | at least 0.95 | 0.41 / 0.78 | `make test`, top/sample_2000 |
 | Encoder rate, single roads back to back | | 1.000 vectors per cycle | `make test`, pse |
 | Store hits per cycle per reader, one reader or separate banks | | 1.000 | `make test`, store |
-| Expand roads per cycle with one hit per bin, triplets per cycle otherwise | one road, one triplet | 0.966, 0.977 (single-lane version) | `make test`, expand |
+| Expand roads per cycle with one hit per bin, triplets per cycle otherwise | one road, one triplet | 0.966, 0.977 | `make test`, expand |
 | Egress idle output cycles, back-to-back 20-track events | | 0 | `make test`, egress |
 | Fit, worst parameter error against double precision | one LSB | 0.50 LSB | `make test`, fit |
 | Dedup emission of 128 candidates | | 262 cycles | `make test`, dedup |
@@ -105,7 +105,8 @@ Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 
 Post-synthesis, before placement and without wire load (`make
 synth-unit-<unit>`), the worst setup slack at WC was +1163.9 ps (pse), +1177.8
-ps (align), +1214.6 ps (coinc), +642.7 ps (expand, single-lane version),
+ps (align), +1214.6 ps (coinc), +642.7 ps (expand, measured before its replay was widened to two Y hits
+per cycle),
 +704.4 ps (project) and +785.0 ps (store).
 
 Proofs (`make formal`), each at the `CFG_FORMAL` sizes:
@@ -158,7 +159,7 @@ of 13 cover points hit.
   fills the 384-row output buffer.
 - The minimal build is linted and elaborated, and the fit, dedup and egress
   tests run it, but no top-level run uses it.
-- The test target takes about 16 minutes on eight loaded cores, against an
-  aim of ten.
+- `.ci/run` took 9 minutes 48 seconds on eight cores; on two cores the test
+  target will take well over the aim of ten minutes.
 - The directed sequence of a full, an empty and a light event at the event
   period (design review R3) is not yet a test.
