@@ -119,6 +119,11 @@ Proofs (`make formal`), each at the `CFG_FORMAL` sizes:
 | store, read | every hit of a bin returned exactly once (16 bins, 8 hits) | bounded, depth 11 |
 | evseq | the fill buffer and the processing buffer are never the same, with free inputs on six links | proved, unbounded (abc pdr) |
 
+Mutants (`make mutants`, the 30 rows of `dv/mutants/table.tsv`, drawn with
+`dv/mutants/draw.py` and committed before the run): 28 killed by their unit
+tests, 2 survived and are waived as equivalent by reasoning, each with its
+reason in the table. Neither waiver was proved with eqy.
+
 Coverage (`make coverage`, run once during development on an earlier tree):
 99.6% of lines and 98.1% of branches, with assertion-only code excluded; 11
 of 13 cover points hit.
