@@ -2,102 +2,102 @@
 module lst_top
   import lst_pkg::*;
 #(
-  parameter lst_cfg_t CFG = CFG_DEFAULT
+    parameter lst_cfg_t CFG = CFG_DEFAULT
 ) (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // hit links, element j for layer j+1
-  input  logic [LAYERS-1:0]       s_hit_tvalid,
-  output logic [LAYERS-1:0]       s_hit_tready,
-  input  logic [LAYERS-1:0][63:0] s_hit_tdata,
+    // hit links, element j for layer j+1
+    input  logic [LAYERS-1:0]       s_hit_tvalid,
+    output logic [LAYERS-1:0]       s_hit_tready,
+    input  logic [LAYERS-1:0][63:0] s_hit_tdata,
 
-  // track output
-  output logic                    m_trk_tvalid,
-  input  logic                    m_trk_tready,
-  output logic [63:0]             m_trk_tdata,
-  output logic                    m_trk_tlast,
+    // track output
+    output logic        m_trk_tvalid,
+    input  logic        m_trk_tready,
+    output logic [63:0] m_trk_tdata,
+    output logic        m_trk_tlast,
 
-  // APB4
-  input  logic [APB_AW-1:0]       paddr,
-  input  logic                    psel,
-  input  logic                    penable,
-  input  logic                    pwrite,
-  input  logic [31:0]             pwdata,
-  input  logic [3:0]              pstrb,
-  input  logic [2:0]              pprot,
-  output logic                    pready,
-  output logic [31:0]             prdata,
-  output logic                    pslverr
+    // APB4
+    input  logic [APB_AW-1:0] paddr,
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    input  logic [       2:0] pprot,
+    output logic              pready,
+    output logic [      31:0] prdata,
+    output logic              pslverr
 );
 
   // RESET
   logic rst_sync_n;
 
   lst_reset_sync u_reset_sync (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(rst_sync_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   // REGISTER BLOCK
-  lst_ing_tab_t [LAYERS-1:0] ing_shadow;
-  lst_eng_tab_t [1:0]        eng_shadow;
-  lst_fit_tab_t              fit_shadow;
-  lst_dedup_tab_t            dedup_shadow;
-  ver_t                      tab_version;
-  logic                      tab_force;
-  ver_t [9:0]                stage_version;
-  logic                      commit_pending;
-  logic                      commit_bind;
-  ver_t                      shadow_version;
-  logic                      idle;
-  logic                      coef_req_valid;
-  lst_coef_req_t             coef_req;
-  logic                      coef_rsp_valid;
-  logic [FIT_ROW_W-1:0]      coef_rsp_data;
-  logic                      stat_valid;
-  lst_evstat_t               stat;
-  logic [LAYERS-1:0]         window_drop;
-  logic [LAYERS-1:0]         frame_drop;
-  logic                      chi_drop;
-  logic [1:0]                minhit_drop;
+  lst_ing_tab_t   [   LAYERS-1:0] ing_shadow;
+  lst_eng_tab_t   [          1:0] eng_shadow;
+  lst_fit_tab_t                   fit_shadow;
+  lst_dedup_tab_t                 dedup_shadow;
+  ver_t                           tab_version;
+  logic                           tab_force;
+  ver_t           [          9:0] stage_version;
+  logic                           commit_pending;
+  logic                           commit_bind;
+  ver_t                           shadow_version;
+  logic                           idle;
+  logic                           coef_req_valid;
+  lst_coef_req_t                  coef_req;
+  logic                           coef_rsp_valid;
+  logic           [FIT_ROW_W-1:0] coef_rsp_data;
+  logic                           stat_valid;
+  lst_evstat_t                    stat;
+  logic           [   LAYERS-1:0] window_drop;
+  logic           [   LAYERS-1:0] frame_drop;
+  logic                           chi_drop;
+  logic           [          1:0] minhit_drop;
 
   lst_csr #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_csr (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .paddr         (paddr),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .pwdata        (pwdata),
-    .pstrb         (pstrb),
-    .pprot         (pprot),
-    .pready        (pready),
-    .prdata        (prdata),
-    .pslverr       (pslverr),
-    .ing_shadow    (ing_shadow),
-    .eng_shadow    (eng_shadow),
-    .fit_shadow    (fit_shadow),
-    .dedup_shadow  (dedup_shadow),
-    .tab_version   (tab_version),
-    .tab_force     (tab_force),
-    .stage_version (stage_version),
-    .commit_pending(commit_pending),
-    .commit_bind   (commit_bind),
-    .idle          (idle),
-    .coef_req_valid(coef_req_valid),
-    .coef_req      (coef_req),
-    .coef_rsp_valid(coef_rsp_valid),
-    .coef_rsp_data (coef_rsp_data),
-    .stat_valid    (stat_valid),
-    .stat          (stat),
-    .window_drop   (window_drop),
-    .frame_drop    (frame_drop),
-    .chi_drop      (chi_drop),
-    .minhit_drop   (minhit_drop)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .ing_shadow    (ing_shadow),
+      .eng_shadow    (eng_shadow),
+      .fit_shadow    (fit_shadow),
+      .dedup_shadow  (dedup_shadow),
+      .tab_version   (tab_version),
+      .tab_force     (tab_force),
+      .stage_version (stage_version),
+      .commit_pending(commit_pending),
+      .commit_bind   (commit_bind),
+      .idle          (idle),
+      .coef_req_valid(coef_req_valid),
+      .coef_req      (coef_req),
+      .coef_rsp_valid(coef_rsp_valid),
+      .coef_rsp_data (coef_rsp_data),
+      .stat_valid    (stat_valid),
+      .stat          (stat),
+      .window_drop   (window_drop),
+      .frame_drop    (frame_drop),
+      .chi_drop      (chi_drop),
+      .minhit_drop   (minhit_drop)
   );
 
   // A pending commit's tables are already in the shadow, under the version
@@ -105,118 +105,118 @@ module lst_top
   assign shadow_version = tab_version + ver_t'(commit_pending);
 
   // HIT PATH
-  ver_t [1:0]                        buf_version;
-  logic [LAYERS-1:0]                 fill_valid;
-  lst_fill_t [LAYERS-1:0]            fill;
-  logic [LAYERS-1:0]                 clear_valid;
-  logic [LAYERS-1:0]                 clear_buf;
-  logic [LAYERS-1:0]                 hdr_valid;
-  tag_t [LAYERS-1:0]                 hdr_tag;
-  logic [LAYERS-1:0]                 hdr_grant;
-  logic [LAYERS-1:0]                 evt_valid;
-  lst_ing_evt_t [LAYERS-1:0]         evt;
-  logic                              proc_valid;
-  logic                              proc_buf;
-  logic                              rd_flush;
-  logic [LAYERS-1:0][CFG.bin_count-1:0] bitmap;
-  cnt_t [LAYERS-1:0]                 count;
+  ver_t         [       1:0]                    buf_version;
+  logic         [LAYERS-1:0]                    fill_valid;
+  lst_fill_t    [LAYERS-1:0]                    fill;
+  logic         [LAYERS-1:0]                    clear_valid;
+  logic         [LAYERS-1:0]                    clear_buf;
+  logic         [LAYERS-1:0]                    hdr_valid;
+  tag_t         [LAYERS-1:0]                    hdr_tag;
+  logic         [LAYERS-1:0]                    hdr_grant;
+  logic         [LAYERS-1:0]                    evt_valid;
+  lst_ing_evt_t [LAYERS-1:0]                    evt;
+  logic                                         proc_valid;
+  logic                                         proc_buf;
+  logic                                         rd_flush;
+  logic         [LAYERS-1:0][CFG.bin_count-1:0] bitmap;
+  cnt_t         [LAYERS-1:0]                    count;
 
   // Store readers: port 0 serves an engine's expand, port 1 the other's projection
-  logic [LAYERS-1:0][1:0]            st_req_valid;
-  logic [LAYERS-1:0][1:0]            st_req_ready;
-  lst_rdreq_t [LAYERS-1:0][1:0]      st_req;
-  logic [LAYERS-1:0][1:0]            st_rsp_valid;
-  logic [LAYERS-1:0][1:0]            st_rsp_ready;
-  lst_rdrsp_t [LAYERS-1:0][1:0]      st_rsp;
-  logic [LAYERS-1:0]                 seed_rd_en;
-  hit_id_t [LAYERS-1:0]              seed_rd_idx;
-  lst_hit_t [LAYERS-1:0]             seed_rd_hit;
+  logic         [LAYERS-1:0][              1:0] st_req_valid;
+  logic         [LAYERS-1:0][              1:0] st_req_ready;
+  lst_rdreq_t   [LAYERS-1:0][              1:0] st_req;
+  logic         [LAYERS-1:0][              1:0] st_rsp_valid;
+  logic         [LAYERS-1:0][              1:0] st_rsp_ready;
+  lst_rdrsp_t   [LAYERS-1:0][              1:0] st_rsp;
+  logic         [LAYERS-1:0]                    seed_rd_en;
+  hit_id_t      [LAYERS-1:0]                    seed_rd_idx;
+  lst_hit_t     [LAYERS-1:0]                    seed_rd_hit;
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_layer
     lst_ingest #(
-      .CFG  (CFG),
-      .LAYER(j)
+        .CFG  (CFG),
+        .LAYER(j)
     ) u_ingest (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .s_tvalid          (s_hit_tvalid[j]),
-      .s_tready          (s_hit_tready[j]),
-      .s_tdata           (s_hit_tdata[j]),
-      .tab_shadow        (ing_shadow[j]),
-      .tab_shadow_version(shadow_version),
-      .tab_force         (tab_force),
-      .tab_version       (stage_version[j]),
-      .buf_version       (buf_version),
-      .hdr_valid         (hdr_valid[j]),
-      .hdr_tag           (hdr_tag[j]),
-      .hdr_grant         (hdr_grant[j]),
-      .fill_valid        (fill_valid[j]),
-      .fill              (fill[j]),
-      .clear_valid       (clear_valid[j]),
-      .clear_buf         (clear_buf[j]),
-      .evt_valid         (evt_valid[j]),
-      .evt               (evt[j]),
-      .window_drop       (window_drop[j]),
-      .frame_drop        (frame_drop[j])
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .s_tvalid          (s_hit_tvalid[j]),
+        .s_tready          (s_hit_tready[j]),
+        .s_tdata           (s_hit_tdata[j]),
+        .tab_shadow        (ing_shadow[j]),
+        .tab_shadow_version(shadow_version),
+        .tab_force         (tab_force),
+        .tab_version       (stage_version[j]),
+        .buf_version       (buf_version),
+        .hdr_valid         (hdr_valid[j]),
+        .hdr_tag           (hdr_tag[j]),
+        .hdr_grant         (hdr_grant[j]),
+        .fill_valid        (fill_valid[j]),
+        .fill              (fill[j]),
+        .clear_valid       (clear_valid[j]),
+        .clear_buf         (clear_buf[j]),
+        .evt_valid         (evt_valid[j]),
+        .evt               (evt[j]),
+        .window_drop       (window_drop[j]),
+        .frame_drop        (frame_drop[j])
     );
 
     lst_store #(
-      .CFG      (CFG),
-      .SEED_LIST(j == 2 || j == 5)
+        .CFG      (CFG),
+        .SEED_LIST(j == 2 || j == 5)
     ) u_store (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .fill_valid  (fill_valid[j]),
-      .fill        (fill[j]),
-      .clear_valid (clear_valid[j]),
-      .clear_buf   (clear_buf[j]),
-      .proc_valid  (proc_valid),
-      .proc_buf    (proc_buf),
-      .rd_flush    (rd_flush),
-      .bitmap      (bitmap[j]),
-      .count       (count[j]),
-      .rd_req_valid(st_req_valid[j]),
-      .rd_req_ready(st_req_ready[j]),
-      .rd_req      (st_req[j]),
-      .rd_rsp_valid(st_rsp_valid[j]),
-      .rd_rsp_ready(st_rsp_ready[j]),
-      .rd_rsp      (st_rsp[j]),
-      .seed_rd_en  (seed_rd_en[j]),
-      .seed_rd_idx (seed_rd_idx[j]),
-      .seed_rd_hit (seed_rd_hit[j])
+        .clk         (clk),
+        .rst_n       (rst_sync_n),
+        .fill_valid  (fill_valid[j]),
+        .fill        (fill[j]),
+        .clear_valid (clear_valid[j]),
+        .clear_buf   (clear_buf[j]),
+        .proc_valid  (proc_valid),
+        .proc_buf    (proc_buf),
+        .rd_flush    (rd_flush),
+        .bitmap      (bitmap[j]),
+        .count       (count[j]),
+        .rd_req_valid(st_req_valid[j]),
+        .rd_req_ready(st_req_ready[j]),
+        .rd_req      (st_req[j]),
+        .rd_rsp_valid(st_rsp_valid[j]),
+        .rd_rsp_ready(st_rsp_ready[j]),
+        .rd_rsp      (st_rsp[j]),
+        .seed_rd_en  (seed_rd_en[j]),
+        .seed_rd_idx (seed_rd_idx[j]),
+        .seed_rd_hit (seed_rd_hit[j])
     );
   end
 
   // EVENT SEQUENCER
-  logic       ev_start;
-  lst_evctx_t ev_ctx;
-  logic       ev_cut;
-  logic [1:0] ev_done;
-  logic       ev_emitted;
+  logic             ev_start;
+  lst_evctx_t       ev_ctx;
+  logic             ev_cut;
+  logic       [1:0] ev_done;
+  logic             ev_emitted;
 
   lst_evseq #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_evseq (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .hdr_valid     (hdr_valid),
-    .hdr_tag       (hdr_tag),
-    .hdr_grant     (hdr_grant),
-    .evt_valid     (evt_valid),
-    .evt           (evt),
-    .buf_version   (buf_version),
-    .proc_valid    (proc_valid),
-    .proc_buf      (proc_buf),
-    .rd_flush      (rd_flush),
-    .ev_start      (ev_start),
-    .ev_ctx        (ev_ctx),
-    .ev_cut        (ev_cut),
-    .ev_done       (ev_done),
-    .ev_emitted    (ev_emitted),
-    .commit_pending(commit_pending),
-    .tab_version   (tab_version),
-    .commit_bind   (commit_bind),
-    .idle          (idle)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .hdr_valid     (hdr_valid),
+      .hdr_tag       (hdr_tag),
+      .hdr_grant     (hdr_grant),
+      .evt_valid     (evt_valid),
+      .evt           (evt),
+      .buf_version   (buf_version),
+      .proc_valid    (proc_valid),
+      .proc_buf      (proc_buf),
+      .rd_flush      (rd_flush),
+      .ev_start      (ev_start),
+      .ev_ctx        (ev_ctx),
+      .ev_cut        (ev_cut),
+      .ev_done       (ev_done),
+      .ev_emitted    (ev_emitted),
+      .commit_pending(commit_pending),
+      .tab_version   (tab_version),
+      .commit_bind   (commit_bind),
+      .idle          (idle)
   );
 
   // ENGINES
@@ -224,62 +224,62 @@ module lst_top
   localparam int unsigned ENG_LAYER[2][5] = '{'{0, 1, 3, 4, 5}, '{3, 4, 0, 1, 2}};
   localparam int unsigned SEED_LAYER[2] = '{2, 5};
 
-  logic [1:0][4:0][CFG.bin_count-1:0] eng_bitmap;
-  logic [1:0][4:0]                    eng_req_valid;
-  logic [1:0][4:0]                    eng_req_ready;
-  lst_rdreq_t [1:0][4:0]              eng_req;
-  logic [1:0][4:0]                    eng_rsp_valid;
-  logic [1:0][4:0]                    eng_rsp_ready;
-  lst_rdrsp_t [1:0][4:0]              eng_rsp;
-  logic [1:0]                         eng_seed_rd_en;
-  hit_id_t [1:0]                      eng_seed_rd_idx;
-  logic [1:0]                         eng_out_valid;
-  logic [1:0]                         eng_out_ready;
-  lst_item_t [1:0]                    eng_out;
+  logic       [1:0][4:0][CFG.bin_count-1:0] eng_bitmap;
+  logic       [1:0][4:0]                    eng_req_valid;
+  logic       [1:0][4:0]                    eng_req_ready;
+  lst_rdreq_t [1:0][4:0]                    eng_req;
+  logic       [1:0][4:0]                    eng_rsp_valid;
+  logic       [1:0][4:0]                    eng_rsp_ready;
+  lst_rdrsp_t [1:0][4:0]                    eng_rsp;
+  logic       [1:0]                         eng_seed_rd_en;
+  hit_id_t    [1:0]                         eng_seed_rd_idx;
+  logic       [1:0]                         eng_out_valid;
+  logic       [1:0]                         eng_out_ready;
+  lst_item_t  [1:0]                         eng_out;
 
   for (genvar e = 0; e < 2; e++) begin : g_engine
     for (genvar k = 0; k < 5; k++) begin : g_port
       // Expand ports use store port 0, projection ports use port 1
       localparam int unsigned SP = (k < 2) ? 0 : 1;
 
-      assign eng_bitmap[e][k]                       = bitmap[ENG_LAYER[e][k]];
-      assign st_req_valid[ENG_LAYER[e][k]][SP]      = eng_req_valid[e][k];
-      assign st_req[ENG_LAYER[e][k]][SP]            = eng_req[e][k];
-      assign eng_req_ready[e][k]                    = st_req_ready[ENG_LAYER[e][k]][SP];
-      assign eng_rsp_valid[e][k]                    = st_rsp_valid[ENG_LAYER[e][k]][SP];
-      assign eng_rsp[e][k]                          = st_rsp[ENG_LAYER[e][k]][SP];
-      assign st_rsp_ready[ENG_LAYER[e][k]][SP]      = eng_rsp_ready[e][k];
+      assign eng_bitmap[e][k]                  = bitmap[ENG_LAYER[e][k]];
+      assign st_req_valid[ENG_LAYER[e][k]][SP] = eng_req_valid[e][k];
+      assign st_req[ENG_LAYER[e][k]][SP]       = eng_req[e][k];
+      assign eng_req_ready[e][k]               = st_req_ready[ENG_LAYER[e][k]][SP];
+      assign eng_rsp_valid[e][k]               = st_rsp_valid[ENG_LAYER[e][k]][SP];
+      assign eng_rsp[e][k]                     = st_rsp[ENG_LAYER[e][k]][SP];
+      assign st_rsp_ready[ENG_LAYER[e][k]][SP] = eng_rsp_ready[e][k];
     end
 
     lst_engine #(
-      .CFG   (CFG),
-      .ENGINE(e[0])
+        .CFG   (CFG),
+        .ENGINE(e[0])
     ) u_engine (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .tab_shadow        (eng_shadow[e]),
-      .tab_shadow_version(shadow_version),
-      .tab_force         (tab_force),
-      .tab_version       (stage_version[6+e]),
-      .ev_start          (ev_start),
-      .ev_ctx            (ev_ctx),
-      .ev_cut            (ev_cut),
-      .ev_done           (ev_done[e]),
-      .seed_count        (count[SEED_LAYER[e]]),
-      .seed_rd_en        (eng_seed_rd_en[e]),
-      .seed_rd_idx       (eng_seed_rd_idx[e]),
-      .seed_rd_hit       (seed_rd_hit[SEED_LAYER[e]]),
-      .bitmap            (eng_bitmap[e]),
-      .rd_req_valid      (eng_req_valid[e]),
-      .rd_req_ready      (eng_req_ready[e]),
-      .rd_req            (eng_req[e]),
-      .rd_rsp_valid      (eng_rsp_valid[e]),
-      .rd_rsp_ready      (eng_rsp_ready[e]),
-      .rd_rsp            (eng_rsp[e]),
-      .out_valid         (eng_out_valid[e]),
-      .out_ready         (eng_out_ready[e]),
-      .out               (eng_out[e]),
-      .minhit_drop       (minhit_drop[e])
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .tab_shadow        (eng_shadow[e]),
+        .tab_shadow_version(shadow_version),
+        .tab_force         (tab_force),
+        .tab_version       (stage_version[6+e]),
+        .ev_start          (ev_start),
+        .ev_ctx            (ev_ctx),
+        .ev_cut            (ev_cut),
+        .ev_done           (ev_done[e]),
+        .seed_count        (count[SEED_LAYER[e]]),
+        .seed_rd_en        (eng_seed_rd_en[e]),
+        .seed_rd_idx       (eng_seed_rd_idx[e]),
+        .seed_rd_hit       (seed_rd_hit[SEED_LAYER[e]]),
+        .bitmap            (eng_bitmap[e]),
+        .rd_req_valid      (eng_req_valid[e]),
+        .rd_req_ready      (eng_req_ready[e]),
+        .rd_req            (eng_req[e]),
+        .rd_rsp_valid      (eng_rsp_valid[e]),
+        .rd_rsp_ready      (eng_rsp_ready[e]),
+        .rd_rsp            (eng_rsp[e]),
+        .out_valid         (eng_out_valid[e]),
+        .out_ready         (eng_out_ready[e]),
+        .out               (eng_out[e]),
+        .minhit_drop       (minhit_drop[e])
     );
   end
 
@@ -306,61 +306,62 @@ module lst_top
   lst_item_t dedup_item;
 
   lst_fit #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_fit (
-    .clk               (clk),
-    .rst_n             (rst_sync_n),
-    .tab_shadow        (fit_shadow),
-    .tab_shadow_version(shadow_version),
-    .tab_force         (tab_force),
-    .tab_version       (stage_version[8]),
-    .coef_req_valid    (coef_req_valid),
-    .coef_req          (coef_req),
-    .coef_rsp_valid    (coef_rsp_valid),
-    .coef_rsp_data     (coef_rsp_data),
-    .in_valid          (eng_out_valid),
-    .in_ready          (eng_out_ready),
-    .in                (eng_out),
-    .out_valid         (fit_valid),
-    .out               (fit_item),
-    .chi_drop          (chi_drop)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .tab_shadow        (fit_shadow),
+      .tab_shadow_version(shadow_version),
+      .tab_force         (tab_force),
+      .tab_version       (stage_version[8]),
+      .coef_req_valid    (coef_req_valid),
+      .coef_req          (coef_req),
+      .coef_rsp_valid    (coef_rsp_valid),
+      .coef_rsp_data     (coef_rsp_data),
+      .in_valid          (eng_out_valid),
+      .in_ready          (eng_out_ready),
+      .in                (eng_out),
+      .out_valid         (fit_valid),
+      .out               (fit_item),
+      .chi_drop          (chi_drop)
   );
 
   lst_dedup #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_dedup (
-    .clk               (clk),
-    .rst_n             (rst_sync_n),
-    .tab_shadow        (dedup_shadow),
-    .tab_shadow_version(shadow_version),
-    .tab_force         (tab_force),
-    .tab_version       (stage_version[9]),
-    .in_valid          (fit_valid),
-    .in                (fit_item),
-    .out_valid         (dedup_valid),
-    .out               (dedup_item),
-    .ev_emitted        (ev_emitted)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .tab_shadow        (dedup_shadow),
+      .tab_shadow_version(shadow_version),
+      .tab_force         (tab_force),
+      .tab_version       (stage_version[9]),
+      .in_valid          (fit_valid),
+      .in                (fit_item),
+      .out_valid         (dedup_valid),
+      .out               (dedup_item),
+      .ev_emitted        (ev_emitted)
   );
 
   lst_egress #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_egress (
-    .clk       (clk),
-    .rst_n     (rst_sync_n),
-    .in_valid  (dedup_valid),
-    .in        (dedup_item),
-    .m_tvalid  (m_trk_tvalid),
-    .m_tready  (m_trk_tready),
-    .m_tdata   (m_trk_tdata),
-    .m_tlast   (m_trk_tlast),
-    .stat_valid(stat_valid),
-    .stat      (stat)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .in_valid  (dedup_valid),
+      .in        (dedup_item),
+      .m_tvalid  (m_trk_tvalid),
+      .m_tready  (m_trk_tready),
+      .m_tdata   (m_trk_tdata),
+      .m_tlast   (m_trk_tlast),
+      .stat_valid(stat_valid),
+      .stat      (stat)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar j = 0; j < LAYERS; j++) begin : g_assert_layer
-    a_fill_not_read : assert property (@(posedge clk) disable iff (!rst_sync_n)
+    a_fill_not_read :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
       !(fill_valid[j] && proc_valid && (fill[j].buf_sel == proc_buf)));
   end
 `endif
