@@ -164,7 +164,7 @@ of 13 cover points hit.
   fills the 384-row output buffer.
 - The minimal build is linted and elaborated, and the fit, dedup and egress
   tests run it, but no top-level run uses it.
-- `.ci/run` took 9 minutes 48 seconds on eight cores; on two cores the test
+- `.ci/run` took about 8 to 10 minutes on eight cores; on two cores the test
   target will take well over the aim of ten minutes.
 - The directed sequence of a full, an empty and a light event at the event
   period (design review R3) is not yet a test.
