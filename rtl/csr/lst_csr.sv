@@ -413,6 +413,7 @@ module lst_csr
 
   // COMMIT
   logic apply_now;
+  logic bind_swap;
 
   // A commit written with nothing in flight applies at the write. Otherwise
   // it binds at the first header the sequencer accepts, or by itself once
@@ -420,7 +421,8 @@ module lst_csr
   // carries the same new version that the forced load gives.
   assign commit_write = wr_en && region == RG_COMMIT && pwdata[0];
   assign apply_now    = commit_write && idle;
-  assign bind_now     = commit_pending && (commit_bind || idle);
+  assign bind_now     = apply_now || (commit_pending && (commit_bind || idle));
+  assign bind_swap    = apply_now ? pwdata[1] : swap_pending_q;
 
   // The version and the fit bank change at the bind, so STATUS shows the
   // old version while the commit is pending.
@@ -432,18 +434,15 @@ module lst_csr
       tab_version    <= '0;
       tab_force      <= 1'b0;
     end else begin
-      tab_force <= apply_now || (commit_pending && idle);
-      if (apply_now) begin
-        tab_version <= tab_version + 1'b1;
-        if (pwdata[1]) fit_bank_q <= !fit_bank_q;
-      end else if (commit_write) begin
+      tab_force <= bind_now && idle;
+      if (commit_write && !idle) begin
         commit_pending <= 1'b1;
         swap_pending_q <= pwdata[1];
       end else if (bind_now) begin
         commit_pending <= 1'b0;
         swap_pending_q <= 1'b0;
         tab_version    <= tab_version + 1'b1;
-        if (swap_pending_q) fit_bank_q <= !fit_bank_q;
+        if (bind_swap) fit_bank_q <= !fit_bank_q;
       end
     end
   end
