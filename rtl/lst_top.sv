@@ -64,7 +64,8 @@ module lst_top
   logic           [          1:0] minhit_drop;
 
   lst_csr #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .coef_req_t(lst_coef_req_t)
   ) u_csr (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -162,7 +163,10 @@ module lst_top
 
     lst_store #(
         .CFG      (CFG),
-        .SEED_LIST(j == 2 || j == 5)
+        .SEED_LIST(j == 2 || j == 5),
+        .READERS  (2),
+        .req_t    (lst_rdreq_t),
+        .rsp_t    (lst_rdrsp_t)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_sync_n),
@@ -253,7 +257,10 @@ module lst_top
 
     lst_engine #(
         .CFG   (CFG),
-        .ENGINE(e[0])
+        .ENGINE(e[0]),
+        .req_t (lst_rdreq_t),
+        .rsp_t (lst_rdrsp_t),
+        .item_t(lst_item_t)
     ) u_engine (
         .clk               (clk),
         .rst_n             (rst_sync_n),
@@ -306,7 +313,9 @@ module lst_top
   lst_item_t dedup_item;
 
   lst_fit #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .item_t    (lst_item_t),
+      .coef_req_t(lst_coef_req_t)
   ) u_fit (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -327,7 +336,8 @@ module lst_top
   );
 
   lst_dedup #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .item_t(lst_item_t)
   ) u_dedup (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -343,7 +353,8 @@ module lst_top
   );
 
   lst_egress #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .item_t(lst_item_t)
   ) u_egress (
       .clk       (clk),
       .rst_n     (rst_sync_n),

@@ -2,7 +2,8 @@
 module lst_dedup
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG = CFG_DEFAULT
+    parameter lst_cfg_t CFG = CFG_DEFAULT,
+    parameter type item_t = lst_item_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,12 +13,12 @@ module lst_dedup
     input  logic           tab_force,
     output ver_t           tab_version,
 
-    input logic      in_valid,
-    input lst_item_t in,
+    input logic  in_valid,
+    input item_t in,
 
     // START is the header, CAND a track, END the trailer
-    output logic      out_valid,
-    output lst_item_t out,
+    output logic  out_valid,
+    output item_t out,
 
     output logic ev_emitted
 );
@@ -68,8 +69,8 @@ module lst_dedup
   } payload_t;
 
   // INPUT REGISTER
-  logic      in_q_valid;
-  lst_item_t in_q;
+  logic  in_q_valid;
+  item_t in_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -568,7 +569,7 @@ module lst_dedup
   assign out_busy   = o1_valid;
 
   // OUTPUT REGISTER
-  lst_item_t out_next;
+  item_t out_next;
 
   always_comb begin
     out_next               = '0;

@@ -2,13 +2,14 @@
 module lst_egress
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG = CFG_DEFAULT
+    parameter lst_cfg_t CFG = CFG_DEFAULT,
+    parameter type item_t = lst_item_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic      in_valid,
-    input lst_item_t in,
+    input logic  in_valid,
+    input item_t in,
 
     output logic        m_tvalid,
     input  logic        m_tready,
@@ -85,8 +86,8 @@ module lst_egress
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INPUT REGISTER
-  logic      in_q_valid;
-  lst_item_t in_q;
+  logic  in_q_valid;
+  item_t in_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

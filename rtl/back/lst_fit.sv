@@ -2,7 +2,9 @@
 module lst_fit
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG = CFG_DEFAULT
+    parameter lst_cfg_t CFG = CFG_DEFAULT,
+    parameter type item_t = lst_item_t,
+    parameter type coef_req_t = lst_coef_req_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,19 +16,19 @@ module lst_fit
     output ver_t         tab_version,
 
     // coefficient rows from the register block, inactive bank only
-    input  logic                          coef_req_valid,
-    input  lst_coef_req_t                 coef_req,
-    output logic                          coef_rsp_valid,
-    output logic          [FIT_ROW_W-1:0] coef_rsp_data,
+    input  logic                      coef_req_valid,
+    input  coef_req_t                 coef_req,
+    output logic                      coef_rsp_valid,
+    output logic      [FIT_ROW_W-1:0] coef_rsp_data,
 
     // engines A and B
-    input  logic      [1:0] in_valid,
-    output logic      [1:0] in_ready,
-    input  lst_item_t [1:0] in,
+    input  logic  [1:0] in_valid,
+    output logic  [1:0] in_ready,
+    input  item_t [1:0] in,
 
     // never stalls
-    output logic      out_valid,
-    output lst_item_t out,
+    output logic  out_valid,
+    output item_t out,
 
     output logic chi_drop
 );
@@ -52,7 +54,7 @@ module lst_fit
     logic [BODY_W-1:0] body;
   } slot_t;
 
-  function automatic slot_t to_slot(input lst_item_t item, input logic engine);
+  function automatic slot_t to_slot(input item_t item, input logic engine);
     slot_t slot;
     slot.kind   = item.kind;
     slot.engine = engine;
@@ -60,8 +62,8 @@ module lst_fit
     return slot;
   endfunction
 
-  function automatic lst_item_t to_item(input slot_t slot);
-    lst_item_t item;
+  function automatic item_t to_item(input slot_t slot);
+    item_t item;
     item.kind = slot.kind;
     item.cand = '0;
     item.mark = '0;
@@ -122,13 +124,13 @@ module lst_fit
   // COEFFICIENT ROW ACCESS
   // Requests are registered once before the RAM and answered three cycles
   // after they arrive, writes included (with the row written).
-  logic                          coef_valid_q;
-  lst_coef_req_t                 coef_q;
-  logic                          rsp_valid_q;
-  logic                          rsp_write;
-  logic                          rsp_bank;
-  logic          [          1:0] rsp_param;
-  logic          [FIT_ROW_W-1:0] rsp_data;
+  logic                      coef_valid_q;
+  coef_req_t                 coef_q;
+  logic                      rsp_valid_q;
+  logic                      rsp_write;
+  logic                      rsp_bank;
+  logic      [          1:0] rsp_param;
+  logic      [FIT_ROW_W-1:0] rsp_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

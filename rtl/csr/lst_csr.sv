@@ -2,7 +2,8 @@
 module lst_csr
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG = CFG_DEFAULT
+    parameter lst_cfg_t CFG = CFG_DEFAULT,
+    parameter type coef_req_t = lst_coef_req_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,10 +37,10 @@ module lst_csr
     input  logic idle,
 
     // fit coefficient rows
-    output logic                          coef_req_valid,
-    output lst_coef_req_t                 coef_req,
-    input  logic                          coef_rsp_valid,
-    input  logic          [FIT_ROW_W-1:0] coef_rsp_data,
+    output logic                      coef_req_valid,
+    output coef_req_t                 coef_req,
+    input  logic                      coef_rsp_valid,
+    input  logic      [FIT_ROW_W-1:0] coef_rsp_data,
 
     // counters
     input logic                     stat_valid,

@@ -3,7 +3,10 @@ module lst_engine
   import lst_pkg::*;
 #(
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
-    parameter bit       ENGINE = 1'b0          // 0 A, 1 B
+    parameter bit       ENGINE = 1'b0,         // 0 A, 1 B
+    parameter type      req_t  = lst_rdreq_t,
+    parameter type      rsp_t  = lst_rdrsp_t,
+    parameter type      item_t = lst_item_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,17 +33,17 @@ module lst_engine
     input logic [4:0][CFG.bin_count-1:0] bitmap,
 
     // bin readers in the same order
-    output logic       [4:0] rd_req_valid,
-    input  logic       [4:0] rd_req_ready,
-    output lst_rdreq_t [4:0] rd_req,
-    input  logic       [4:0] rd_rsp_valid,
-    output logic       [4:0] rd_rsp_ready,
-    input  lst_rdrsp_t [4:0] rd_rsp,
+    output logic [4:0] rd_req_valid,
+    input  logic [4:0] rd_req_ready,
+    output req_t [4:0] rd_req,
+    input  logic [4:0] rd_rsp_valid,
+    output logic [4:0] rd_rsp_ready,
+    input  rsp_t [4:0] rd_rsp,
 
     // candidates and markers to the fitter
-    output logic      out_valid,
-    input  logic      out_ready,
-    output lst_item_t out,
+    output logic  out_valid,
+    input  logic  out_ready,
+    output item_t out,
 
     // a candidate dropped under the minimum hit count
     output logic minhit_drop
@@ -370,7 +373,9 @@ module lst_engine
   // EXPAND
   lst_expand #(
       .CFG   (CFG),
-      .ENGINE(ENGINE)
+      .ENGINE(ENGINE),
+      .req_t (req_t),
+      .rsp_t (rsp_t)
   ) u_expand (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -411,7 +416,9 @@ module lst_engine
   // PROJECT
   lst_project #(
       .CFG   (CFG),
-      .ENGINE(ENGINE)
+      .ENGINE(ENGINE),
+      .req_t (req_t),
+      .rsp_t (rsp_t)
   ) u_project (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -3,6 +3,8 @@ module lst_expand
   import lst_pkg::*;
 #(
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
+    parameter type      req_t  = lst_rdreq_t,
+    parameter type      rsp_t  = lst_rdrsp_t,
     // verilator lint_off UNUSEDPARAM
     // Both engines expand alike; the parameter keeps the unit ports uniform
     parameter bit       ENGINE = 1'b0
@@ -23,12 +25,12 @@ module lst_expand
     input  lst_road_t in,
 
     // readers: X at index 0, Y at 1
-    output logic       [1:0] rd_req_valid,
-    input  logic       [1:0] rd_req_ready,
-    output lst_rdreq_t [1:0] rd_req,
-    input  logic       [1:0] rd_rsp_valid,
-    output logic       [1:0] rd_rsp_ready,
-    input  lst_rdrsp_t [1:0] rd_rsp,
+    output logic [1:0] rd_req_valid,
+    input  logic [1:0] rd_req_ready,
+    output req_t [1:0] rd_req,
+    input  logic [1:0] rd_rsp_valid,
+    output logic [1:0] rd_rsp_ready,
+    input  rsp_t [1:0] rd_rsp,
 
     output logic      out_valid,
     input  logic      out_ready,
@@ -63,8 +65,8 @@ module lst_expand
   typedef logic signed [SPAN_W-1:0] span_t;
 
   typedef struct packed {
-    logic [1:0]            count;
-    lst_rdreq_t [REQS-1:0] req;
+    logic [1:0]      count;
+    req_t [REQS-1:0] req;
   } req_plan_t;
 
   typedef struct packed {
@@ -140,7 +142,7 @@ module lst_expand
   // X HITS
   logic xhit_valid;
   logic xhit_pop;
-  lst_rdrsp_t xhit;
+  rsp_t xhit;
 
   // Y BUFFER
   logic [1:0] half_full;
@@ -434,7 +436,7 @@ module lst_expand
 
   // X HIT QUEUE
   lst_fifo #(
-      .T    (lst_rdrsp_t),
+      .T    (rsp_t),
       .DEPTH(XHIT_DEPTH)
   ) u_xhit_q (
       .clk      (clk),

@@ -3,7 +3,9 @@ module lst_project
   import lst_pkg::*;
 #(
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
-    parameter bit       ENGINE = 1'b0
+    parameter bit       ENGINE = 1'b0,
+    parameter type      req_t  = lst_rdreq_t,
+    parameter type      rsp_t  = lst_rdrsp_t
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -18,12 +20,12 @@ module lst_project
     output logic      in_ready,
     input  lst_trip_t in,
 
-    output logic       [2:0] rd_req_valid,
-    input  logic       [2:0] rd_req_ready,
-    output lst_rdreq_t [2:0] rd_req,
-    input  logic       [2:0] rd_rsp_valid,
-    output logic       [2:0] rd_rsp_ready,
-    input  lst_rdrsp_t [2:0] rd_rsp,
+    output logic [2:0] rd_req_valid,
+    input  logic [2:0] rd_req_ready,
+    output req_t [2:0] rd_req,
+    input  logic [2:0] rd_rsp_valid,
+    output logic [2:0] rd_rsp_ready,
+    input  rsp_t [2:0] rd_rsp,
 
     output logic      out_valid,
     input  logic      out_ready,

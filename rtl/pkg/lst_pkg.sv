@@ -10,6 +10,7 @@ package lst_pkg;
     int unsigned cand_count;       // candidates per dedup event buffer
     int unsigned eta_count;
     int unsigned coef_w;
+    int unsigned lanes;            // encoder lanes per engine
     int unsigned vec_fifo_depth;   // coinc -> pse
     int unsigned road_fifo_depth;  // pse -> expand
     int unsigned seed_fifo_depth;  // expand -> project
@@ -28,6 +29,7 @@ package lst_pkg;
       cand_count: 128,
       eta_count: 4,
       coef_w: 18,
+      lanes: 3,
       vec_fifo_depth: 8,
       road_fifo_depth: 8,
       seed_fifo_depth: 8,
@@ -46,6 +48,7 @@ package lst_pkg;
       cand_count: 128,
       eta_count: 4,
       coef_w: 18,
+      lanes: 3,
       vec_fifo_depth: 8,
       road_fifo_depth: 8,
       seed_fifo_depth: 8,
@@ -65,6 +68,7 @@ package lst_pkg;
       cand_count: 128,
       eta_count: 4,
       coef_w: 18,
+      lanes: 3,
       vec_fifo_depth: 8,
       road_fifo_depth: 8,
       seed_fifo_depth: 8,
@@ -84,6 +88,7 @@ package lst_pkg;
       cand_count: 8,
       eta_count: 4,
       coef_w: 18,
+      lanes: 3,
       vec_fifo_depth: 2,
       road_fifo_depth: 2,
       seed_fifo_depth: 2,

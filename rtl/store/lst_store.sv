@@ -2,8 +2,11 @@
 module lst_store
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG       = CFG_DEFAULT,
-    parameter bit       SEED_LIST = 1'b0
+    parameter lst_cfg_t    CFG       = CFG_DEFAULT,
+    parameter bit          SEED_LIST = 1'b0,
+    parameter int unsigned READERS   = 2,            // bin readers
+    parameter type         req_t     = lst_rdreq_t,
+    parameter type         rsp_t     = lst_rdrsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,13 +24,13 @@ module lst_store
     output logic [CFG.bin_count-1:0] bitmap,
     output cnt_t                     count,
 
-    // two bin readers
-    input  logic       [1:0] rd_req_valid,
-    output logic       [1:0] rd_req_ready,
-    input  lst_rdreq_t [1:0] rd_req,
-    output logic       [1:0] rd_rsp_valid,
-    input  logic       [1:0] rd_rsp_ready,
-    output lst_rdrsp_t [1:0] rd_rsp,
+    // bin readers
+    input  logic [READERS-1:0] rd_req_valid,
+    output logic [READERS-1:0] rd_req_ready,
+    input  req_t [READERS-1:0] rd_req,
+    output logic [READERS-1:0] rd_rsp_valid,
+    input  logic [READERS-1:0] rd_rsp_ready,
+    output rsp_t [READERS-1:0] rd_rsp,
 
     // seed list, one cycle read latency
     input  logic     seed_rd_en,
@@ -42,7 +45,6 @@ module lst_store
   localparam int unsigned BANK_BINS = BINS / 2;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned SPARE_W = WORD_W - ID_W - $bits(lst_hit_t);
-  localparam int unsigned READERS = 2;
   localparam int unsigned REQ_DEPTH = 4;
   localparam int unsigned SEG_DEPTH = 4;  // covers the four-cycle request to response latency
   localparam int unsigned CHAIN_DEPTH = 2;
@@ -246,7 +248,7 @@ module lst_store
 
   // READERS
   for (genvar r = 0; r < READERS; r++) begin : g_reader
-    lst_rdreq_t              req_out;
+    req_t                    req_out;
     logic                    req_valid;
     logic                    req_pop;
     // fill levels of the request and segment queues are not needed
@@ -274,7 +276,7 @@ module lst_store
     // REQUEST QUEUE
     // A request accepted in a flush cycle is dropped with the rest.
     lst_fifo #(
-        .T    (lst_rdreq_t),
+        .T    (req_t),
         .DEPTH(REQ_DEPTH)
     ) u_req_fifo (
         .clk      (clk),
