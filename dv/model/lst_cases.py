@@ -109,6 +109,13 @@ def case_curved(case, rng):
     words = []
     truth = []
     first_tag = case.get("first_tag", 1)
+
+    # A spread of "period" draws the arrival as the default spread does, so
+    # that the events are those of the default stream, and then stretches it
+    spread = case.get("spread", 120)
+    stretch = spread == "period"
+    if stretch:
+        spread = 120
     for n in range(case["events"]):
         layers, event_truth = lst_gen.curved_event(
             rng, geo, case.get("tracks", 20), case.get("hits_per_layer", 48))
@@ -118,8 +125,10 @@ def case_curved(case, rng):
             layers[layer - 1] = []
         tag = (first_tag + n) & 0xFF
         words += lst_gen.event_words(tag, layers, n * period, rng,
-                                     spread=case.get("spread", 120), skew=case.get("skew", 8))
+                                     spread=spread, skew=case.get("skew", 8))
         truth.append(event_truth)
+    if stretch:
+        words = lst_gen.stretch_to_period(words, spread, period)
     return stimulus(tables, lst_gen.program_ops(tables, None), words, truth=truth,
                     info=info)
 

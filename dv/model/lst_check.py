@@ -251,9 +251,11 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
     within = 0
     fitted = 0
     truncated = 0
+    cut = 0
     for result, words in compared:
         t = lst_core.decode_trailer(words[-1])
-        if t["cut"] or t["cand_full"] or t["out_full"] or t["truncated"]:
+        cut += t["cut"]
+        if t["cand_full"] or t["out_full"] or t["truncated"]:
             truncated += 1
         tracks = result.tracks_for(t["prefixes"] if result.processed else (0, 0))
         tracks = tracks[:t["tracks"]]
@@ -295,7 +297,7 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
 
     print(f"tracks {tracks_total}, fakes {fakes}"
           + (f", fake rate {fakes / tracks_total:.4f}" if tracks_total else ""))
-    print(f"events with truncation or cut: {truncated}")
+    print(f"events cut: {cut} of {len(compared)}, truncated: {truncated}")
     if in_map:
         print(f"efficiency {found}/{in_map} = {found / in_map:.4f}")
     if above:
@@ -324,4 +326,5 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
         tally.check(len(rates) == 2 and min(rates) >= targets["loop_rate"],
                     f"seed loop rate below {targets['loop_rate']}")
     if targets.get("no_truncation"):
-        tally.check(truncated == 0, f"{truncated} events truncated or cut")
+        tally.check(cut == 0, f"{cut} events cut")
+        tally.check(truncated == 0, f"{truncated} events truncated")

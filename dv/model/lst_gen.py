@@ -451,6 +451,43 @@ def event_words(tag, layers, start, rng, spread=120, skew=8, trailer=True):
     return words
 
 
+def stretch_to_period(words, spread, period):
+    """Moves every hit of a stream made by event_words so that each link
+    spreads its event from its header to the last cycles before its next
+    header. The draws are left as they were, so the content of every event
+    stays that of the unstretched stream. The last event of a link gets one
+    period. Each hit keeps its place in its link's order, and the trailer
+    keeps its gap of 0 to 2 cycles after the last hit."""
+    out = []
+    for layer in range(LAYERS):
+        own = sorted((w for w in words if w[1] == layer), key=lambda w: w[0])
+        starts = [i for i, w in enumerate(own) if w[2] >> 62 == lst_core.WORD_HEADER]
+        for n, first in enumerate(starts):
+            end = starts[n + 1] if n + 1 < len(starts) else len(own)
+            group = own[first:end]
+            header = group[0][0]
+            following = own[end][0] if end < len(own) else header + period
+            hits = [w for w in group[1:] if w[2] >> 62 == lst_core.WORD_HIT]
+            span = max(spread, len(hits))
+
+            # room for the hits with a trailer up to three cycles behind
+            slots = following - header - 4
+            if slots < span:
+                raise ValueError(f"layer {layer + 1}: no room to stretch the event "
+                                 f"of cycle {header}")
+            out.append(group[0])
+            last = header
+            last_old = header
+            for cycle, _, word, label in group[1:]:
+                if word >> 62 == lst_core.WORD_HIT:
+                    last = header + 1 + (cycle - header - 1) * slots // span
+                    last_old = cycle
+                    out.append((last, layer, word, label))
+                else:
+                    out.append((last + cycle - last_old, layer, word, label))
+    return sorted(out, key=lambda w: (w[0], w[1]))
+
+
 # REGISTER PROGRAMMING
 
 def program_ops(tables, build, swap_bank=True, check_reads=True):

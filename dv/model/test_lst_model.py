@@ -352,6 +352,23 @@ class CheckMode(unittest.TestCase):
         self.assertEqual(code, 1)
 
 
+class Generator(unittest.TestCase):
+    def test_period_spread(self):
+        base = {"kind": "curved", "seed": 5, "events": 12, "period": 216}
+        plain = lst_cases.build_case(dict(base))["hits"]
+        spread = lst_cases.build_case(dict(base, spread="period"))["hits"]
+        for layer in range(6):
+            a = [w[2] for w in sorted(plain, key=lambda w: w[0]) if w[1] == layer]
+            b = [w[2] for w in sorted(spread, key=lambda w: w[0]) if w[1] == layer]
+            self.assertEqual(a, b)
+            own = sorted(w for w in spread if w[1] == layer)
+            headers = [w[0] for w in own if w[2] >> 62 == lst_core.WORD_HEADER]
+            trailers = [w[0] for w in own if w[2] >> 62 == lst_core.WORD_TRAILER]
+            for n in range(len(headers) - 1):
+                self.assertLess(trailers[n], headers[n + 1])
+                self.assertGreater(trailers[n] - headers[n], 180)
+
+
 class Cases(unittest.TestCase):
     def test_every_case_builds(self):
         for name in sorted(os.listdir(CASES)):
