@@ -457,6 +457,46 @@ def case_map_swap(case, rng):
     return stimulus(tables, ops, words, truth=truth, info=info, proc_bound=216)
 
 
+def both_roads_tables():
+    """The all-roads map on both engines, with nothing removed as a
+    duplicate, so that every candidate leaves as a track."""
+    tables = all_roads_tables()
+    tables["eng"][1] = copy.deepcopy(tables["eng"][0])
+    tables["dup_n"] = 0
+    return tables
+
+
+GRID = [(4 * i, i) for i in range(32)]
+
+
+def full_event(seed_bin, z):
+    """128 candidates on engine A from one seed hit, engine B empty."""
+    return [GRID, GRID, [(seed_bin, z)], [], [], []]
+
+
+def light_event(bin_, z):
+    """Four roads on each engine from one X hit, one Y hit and one seed hit."""
+    return [[(bin_, z)], [(bin_, z + 1)], [(bin_ + 100, z + 2)],
+            [(bin_ + 2, z)], [(bin_ + 2, z + 1)], [(bin_ + 150, z + 2)]]
+
+
+def case_full_empty_light(case, rng):
+    """A full event, an empty one and a light one at the event period,
+    repeated back to back. The light event's start waits for the output of
+    the full one, and its candidates must stay in their own event."""
+    tables = both_roads_tables()
+    period = case.get("period", 216)
+    words = []
+    tag = 1
+    for n in range(case.get("repeats", 3)):
+        start = 3 * n * period
+        words += layer_event(tag, full_event(200 + n, n), start)
+        words += layer_event(tag + 1, [[], [], [], [], [], []], start + period)
+        words += layer_event(tag + 2, light_event(20 + 8 * n, 10 * n), start + 2 * period)
+        tag += 3
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
 KINDS = {
     "straight_example": case_straight_example,
     "curved": case_curved,
@@ -470,6 +510,7 @@ KINDS = {
     "map_swap": case_map_swap,
     "dedup_switch": case_dedup_switch,
     "commit_lost_event": case_commit_lost_event,
+    "full_empty_light": case_full_empty_light,
 }
 
 
