@@ -497,6 +497,22 @@ def case_full_empty_light(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+def case_egress_full(case, rng):
+    """Events of 128 tracks while the sink holds tready low. The first two
+    fill 260 rows of the output buffer, the third keeps the tracks that fit
+    beside its reserved trailer row, and the fourth finds no room for its
+    header and trailer. The events after the stall find the buffer drained."""
+    tables = both_roads_tables()
+    spacing = case.get("spacing", 1000)
+    words = []
+    for n in range(4):
+        words += layer_event(1 + n, full_event(200 + n, n), n * spacing)
+    late = case.get("late_start", 8000)
+    words += layer_event(5, full_event(300, 7), late)
+    words += layer_event(6, light_event(40, 3), late + spacing)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
 KINDS = {
     "straight_example": case_straight_example,
     "curved": case_curved,
@@ -511,6 +527,7 @@ KINDS = {
     "dedup_switch": case_dedup_switch,
     "commit_lost_event": case_commit_lost_event,
     "full_empty_light": case_full_empty_light,
+    "egress_full": case_egress_full,
 }
 
 
@@ -520,4 +537,5 @@ def build_case(case, case_dir=None):
     if "proc_bound" in case:
         result["proc_bound"] = case["proc_bound"]
     result["targets"] = case.get("targets", {})
+    result["tb"] = case.get("tb", {})
     return result

@@ -5,7 +5,7 @@ import numpy as np
 import lst_core
 import lst_gen
 import lst_regs
-from lst_model import modelled
+from lst_model import egress_words, modelled
 
 
 class Tally:
@@ -93,6 +93,8 @@ def expected_words(result, trailer, tally, backpressure):
     t = lst_core.decode_trailer(trailer)
     tag = result.event.tag
     full = result.full_prefixes if result.processed else (0, 0)
+    if result.egress is not None:
+        return egress_words(result)
     if not backpressure:
         tally.check(not t["out_full"], f"event {tag}: output full without backpressure")
     if result.certain:
@@ -140,9 +142,9 @@ def check(case_path, outdir, build):
     results = [r for r in model["results"] if not r.stalled]
     tally = Tally()
     targets = stimulus.get("targets", {})
-    tb = {"ready_pct": 100}
+    tb = {"ready_pct": 100, "stall_at_first": 0}
     tb.update(case.get("tb", {}))
-    backpressure = int(tb["ready_pct"]) < 100
+    backpressure = int(tb["ready_pct"]) < 100 or int(tb["stall_at_first"]) > 0
 
     path = os.path.join(outdir, "observed.txt")
     if not tally.check(os.path.exists(path), f"no {path}"):
@@ -157,8 +159,14 @@ def check(case_path, outdir, build):
     dropped = 0
     for result in results:
         tag = result.event.tag
+
+        # Where the model knows the output buffer's rows, a drop is exact
+        loose = backpressure and result.egress is None
+        if result.egress is not None and result.egress[0] == "dropped":
+            dropped += 1
+            continue
         if index >= len(observed):
-            if backpressure:
+            if loose:
                 dropped += 1
                 continue
             tally.check(False, f"event {tag}: missing from the output")
@@ -167,14 +175,14 @@ def check(case_path, outdir, build):
         header_tag = (words[0] >> 53) & 0xFF
         if words[0] >> 61 != 1 or header_tag != tag:
             later = [r.event.tag for r in results[results.index(result) + 1:]]
-            if backpressure and header_tag in later:
+            if loose and header_tag in later:
                 dropped += 1
                 continue
             tally.check(False, f"event {tag}: observed {describe(words[0])}")
             index += 1
             continue
         index += 1
-        expected = expected_words(result, words[-1], tally, backpressure)
+        expected = expected_words(result, words[-1], tally, loose)
         same = words == expected
         if not same:
             print(f"FAIL event {tag}: {len(words)} words observed, {len(expected)} expected")
@@ -213,6 +221,11 @@ def check(case_path, outdir, build):
 def expected_counters_observed(model, compared, dropped):
     from lst_model import expected_counters
     counters = expected_counters(model)
+    if "TOT_DROPPED" in counters:
+        return counters
+
+    # The output buffer's rows depend on timing, so the observed output
+    # decides what is dropped
     out_full = sum(1 for _, words in compared if (words[-1] >> 26) & 1)
     counters["TOT_DROPPED"] = dropped
     if "TOT_TRUNCATED" in counters and (out_full or dropped):

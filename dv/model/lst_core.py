@@ -7,6 +7,7 @@ BUILD_MINIMAL = {"fit": 0, "rz": 0, "dedup": 0, "bins": 512}
 
 HITS_MAX = 128
 CANDIDATES_MAX = 128
+OUTPUT_ROWS = 384
 
 # layers are 0-based here: engine A seeds on layer index 2 with 0 and 1
 ENGINE_LAYERS = (
@@ -478,6 +479,7 @@ class EventResult:
         self.prefixes = (0, 0)
         self.entered = 0
         self.tracks = []
+        self.egress = None      # ("written", tracks) or ("dropped",) where known
 
     @property
     def certain(self):
@@ -582,3 +584,41 @@ def process_events(events, versions, build, proc_bound=None):
             result.prefixes = (0, 0)
             result.tracks = []
     return results
+
+
+# OUTPUT BUFFER
+
+def egress_under_stall(results, stall, ready_after=True):
+    """Sets result.egress where the rows of the output buffer are known,
+    for a sink that holds tready low for `stall` cycles from the first header
+    it is offered and then takes a word in every cycle if ready_after.
+
+    An event whose emission ends before the stall can end has found every
+    earlier row still in use, so its header and trailer rows and its tracks
+    follow from the row rules alone. An event that can only arrive after the
+    stalled rows have drained finds the buffer empty. Events in between, and
+    every stalled event behind one whose track count the model cannot tell,
+    are left to their trailers."""
+    live = [r for r in results if not r.stalled]
+    if not live:
+        return
+    stall_end_lo = live[0].event.first_header + stall
+    stall_end_hi = live[0].emit_hi + SLACK + stall
+    empty_by = stall_end_hi + 3 * OUTPUT_ROWS + SLACK
+    free = OUTPUT_ROWS
+    known = True
+    for result in live:
+        if result.emit_hi + SLACK < stall_end_lo:
+            if not (known and result.certain):
+                known = False
+                continue
+            if free < 2:
+                result.egress = ("dropped",)
+                continue
+            free -= 2
+            written = min(len(result.tracks), free)
+            free -= written
+            result.egress = ("written", written)
+        elif ready_after and result.event.first_header > empty_by:
+            if result.certain:
+                result.egress = ("written", len(result.tracks))

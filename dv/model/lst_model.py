@@ -131,6 +131,10 @@ def run_model(stimulus, build):
     results = lst_core.process_events(events, versions, build, proc_bound)
     for result in results:
         result.build = build
+    tb = stimulus.get("tb", {})
+    if int(tb.get("stall_at_first", 0)) > 0:
+        lst_core.egress_under_stall(results, int(tb["stall_at_first"]),
+                                    int(tb.get("ready_pct", 100)) >= 100)
     return {"reg_lines": lines, "versions": versions, "events": events,
             "results": results, "ingest": ingest_stats}
 
@@ -144,10 +148,25 @@ def expected_lines(results):
     for result in results:
         if result.stalled:
             break
-        words = result.words(build=result.build)
+        words = egress_words(result)
+        if words is None:
+            continue
         mark = "" if result.certain else "? "
         lines += [f"{mark}{word:016X}" for word in words]
     return lines
+
+
+def egress_words(result):
+    """Words of an event as the output buffer lets them out where the model
+    knows its rows, None for an event dropped whole."""
+    if result.egress is None:
+        return result.words(build=result.build)
+    if result.egress[0] == "dropped":
+        return None
+    written = result.egress[1]
+    if written < len(result.tracks):
+        return result.words(out_full=True, tracks_written=written, build=result.build)
+    return result.words(build=result.build)
 
 
 def expected_counters(model):
@@ -159,16 +178,26 @@ def expected_counters(model):
     counters = {
         "TOT_EVENTS": len(results),
         "TOT_MALFORMED": sum(1 for r in results if r.event.malformed),
-        "TOT_DROPPED": 0,
         "TOT_WINDOW_DROPS": stats["window_drops"],
         "TOT_FRAME_DROPS": stats["frame_drops"],
     }
+
+    # Output buffer losses, where the model knows every event's rows. An
+    # event dropped whole counts as dropped only.
+    lost = [False] * len(results)
+    out_full = [False] * len(results)
+    if results and all(r.egress is not None for r in results):
+        lost = [r.egress[0] == "dropped" or r.egress[1] < len(r.tracks) for r in results]
+        out_full = [r.egress[0] == "written" and r.egress[1] < len(r.tracks)
+                    for r in results]
+        counters["TOT_DROPPED"] = sum(1 for r in results if r.egress[0] == "dropped")
     if certain:
         counters["TOT_CUT"] = sum(1 for r in results if r.cut)
     no_cut = certain and not any(r.cut for r in results)
     if no_cut:
         counters["TOT_TRUNCATED"] = sum(
-            1 for r in results if r.cand_full or any(r.event.truncated))
+            1 for r, full in zip(results, out_full)
+            if r.cand_full or any(r.event.truncated) or full)
     if no_cut and not any(r.cand_full for r in results):
         for name, key in (("TOT_CHI_DROPS", "chi_drops"),
                           ("TOT_MINHIT_DROPS", "minhit_drops")):
@@ -192,11 +221,12 @@ def expected_counters(model):
             counters[f"EV_HALTS_{suffix}"] = st["halts"]
             counters[f"EV_NOROAD_{suffix}"] = st["noroad"]
         counters["EV_CANDS"] = last.entered
-        counters["EV_TRACKS"] = len(last.tracks)
         counters["EV_PREFIX"] = last.prefixes[0] | last.prefixes[1] << 8
-        counters["EV_INFO"] = (event.tag | last.version << 8 | int(event.malformed) << 16
-                               | int(last.cut) << 17 | int(last.cand_full) << 18
-                               | int(any(event.truncated)) << 20)
+        if not lost[-1]:
+            counters["EV_TRACKS"] = len(last.tracks)
+            counters["EV_INFO"] = (event.tag | last.version << 8 | int(event.malformed) << 16
+                                   | int(last.cut) << 17 | int(last.cand_full) << 18
+                                   | int(any(event.truncated)) << 20)
     return counters
 
 

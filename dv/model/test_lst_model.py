@@ -293,6 +293,7 @@ class CheckMode(unittest.TestCase):
             for word in words:
                 f.write(f"{word:016X}\n")
         counters = lst_model.expected_counters(model)
+        counters.setdefault("TOT_DROPPED", 0)
         counters.setdefault("TOT_LOOP_A", 1)
         counters.setdefault("TOT_LOOP_B", 1)
         with open(os.path.join(out, "counters.txt"), "w") as f:
@@ -349,6 +350,33 @@ class CheckMode(unittest.TestCase):
         bad += words[index + len(result.words(prefixes=(full[0] // 2, full[1] // 3))):]
         self.write_observed(out, bad, model)
         code, _ = self.run_check("cut", out)
+        self.assertEqual(code, 1)
+
+    def test_output_buffer_full(self):
+        out, model = self.gen("egress_full")
+        shown = [r.egress for r in model["results"]]
+        self.assertEqual(shown, [("written", 128), ("written", 128), ("written", 122),
+                                 ("dropped",), ("written", 128), ("written", 8)])
+        with open(os.path.join(out, "expect.txt")) as f:
+            words = [int(line.split()[-1], 16) for line in f]
+        self.write_observed(out, words, model)
+        code, text = self.run_check("egress_full", out)
+        self.assertEqual(code, 0, text)
+
+        # one track more in the event cut short by the full buffer
+        third = model["results"][2]
+        start = sum(len(r.words()) for r in model["results"][:2])
+        longer = third.words(out_full=True, tracks_written=123)
+        bad = words[:start] + longer + words[start + 2 + 3 * 122:]
+        self.write_observed(out, bad, model)
+        code, _ = self.run_check("egress_full", out)
+        self.assertEqual(code, 1)
+
+        # the event that had no room shows up
+        bad = words[:start + 2 + 3 * 122] + model["results"][3].words() \
+            + words[start + 2 + 3 * 122:]
+        self.write_observed(out, bad, model)
+        code, _ = self.run_check("egress_full", out)
         self.assertEqual(code, 1)
 
 
