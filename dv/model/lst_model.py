@@ -230,6 +230,25 @@ def expected_counters(model):
     return counters
 
 
+# RESET PROBE
+# Right after a reset every link sends an event from the first cycle, under
+# the reset tables. Its tag is one before the case's first tag, so the case
+# that follows passes the tag check as after a clean reset.
+
+def reset_probe(stimulus, build):
+    headers = [w for w in sorted(stimulus["hits"], key=lambda w: (w[0], w[1]))
+               if w[2] >> 62 == lst_core.WORD_HEADER]
+    tag = ((headers[0][2] >> 28) - 1) & 0xFF if headers else 0
+    words = []
+    for layer in range(lst_core.LAYERS):
+        words.append((0, layer, lst_core.header_word(tag), None))
+        words.append((1, layer, lst_core.hit_word(tag, 0, layer), None))
+        words.append((2, layer, lst_core.trailer_word(tag), None))
+    words.sort(key=lambda w: (w[0], w[1]))
+    model = run_model({"ops": [], "hits": words}, build)
+    return words, expected_lines(model["results"])
+
+
 # FILES
 
 def write_lines(path, lines):
@@ -283,6 +302,10 @@ def gen(case_path, outdir, build):
                  for cycle, layer, word, _ in sorted(stimulus["hits"],
                                                      key=lambda w: (w[0], w[1]))])
     write_lines(os.path.join(outdir, "expect.txt"), expected_lines(model["results"]))
+    probe_words, probe_lines = reset_probe(stimulus, build)
+    write_lines(os.path.join(outdir, "reset_hits.txt"),
+                [f"{cycle} {layer + 1} {word:016X}" for cycle, layer, word, _ in probe_words])
+    write_lines(os.path.join(outdir, "reset_expect.txt"), probe_lines)
     last_cycle = max([w[0] for w in stimulus["hits"]] + [0])
     mid_cycles = [op["cycle"] for op in stimulus["ops"] if op.get("cycle") is not None]
     last_cycle = max([last_cycle] + mid_cycles)

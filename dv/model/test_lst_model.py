@@ -379,6 +379,15 @@ class CheckMode(unittest.TestCase):
         code, _ = self.run_check("egress_full", out)
         self.assertEqual(code, 1)
 
+    def test_reset_probe(self):
+        out, model = self.gen("straight_example")
+        with open(os.path.join(out, "reset_expect.txt")) as f:
+            words = [int(line, 16) for line in f]
+        self.assertEqual(len(words), 2)
+        trailer = lst_core.decode_trailer(words[1])
+        self.assertEqual((trailer["tag"], trailer["prefixes"], trailer["tracks"]), (0, (1, 1), 0))
+        self.assertEqual((words[0] >> 45) & 0xFF, 0)
+
 
 class Generator(unittest.TestCase):
     def test_period_spread(self):

@@ -9,6 +9,8 @@ module tb_top;
   localparam int TAIL_CYCLES = 100;
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_SCRATCH = 16'h0014;
+  localparam logic [15:0] ADDR_CTRL = 16'h0008;
+  localparam longint PROBE_CYCLES = 2000;
   localparam logic [31:0] ID_EXPECTED = 32'h4C535446;
   localparam logic [31:0] SCRATCH_PATTERN = 32'hA5C3_0F96;
 
@@ -57,6 +59,7 @@ module tb_top;
   bit                              ops_abort;
 
   tb_scoreboard                    sb;
+  tb_scoreboard                    probe;  // takes the output while the reset probe runs
   string                           dir;
 
   // CLOCK
@@ -157,8 +160,9 @@ module tb_top;
 
   // OUTPUT MONITOR
   always @(posedge clk) begin
-    if (block_ready && m_trk_tvalid && m_trk_tready && sb != null) begin
-      sb.observe(m_trk_tdata, m_trk_tlast);
+    if (block_ready && m_trk_tvalid && m_trk_tready) begin
+      if (probe != null) probe.observe(m_trk_tdata, m_trk_tlast);
+      else if (sb != null) sb.observe(m_trk_tdata, m_trk_tlast);
     end
   end
 
@@ -269,12 +273,17 @@ module tb_top;
 
   // RESET IN MID-TRAFFIC
   // The stream and the output run until the reset, which is held for a few
-  // cycles while the hit words keep coming. Right after the block leaves
-  // reset, an APB read in its first cycle must complete without wait state.
+  // cycles while the hit words keep coming. In the first cycle after the
+  // block leaves reset, an APB read has its access phase and every link
+  // sends the header of a probe event, which the model expects under the
+  // reset tables. The counters are cleared once the probe event is out.
   task automatic reset_under_traffic(input longint reset_at, input int reset_cycles);
-    logic [31:0] rdata;
-    bit          ok;
-    bit          refused;
+    logic   [31:0] rdata;
+    bit            ok;
+    bit            refused;
+    bit            loaded;
+    longint        probe_last;
+    longint        probe_start;
 
     run_setup_ops();
     apb_write(ADDR_SCRATCH, SCRATCH_PATTERN, 4'hF, refused);
@@ -292,12 +301,19 @@ module tb_top;
     sb.check_head_and_clear();
     play <= 1'b0;
     wait (ops_done);
+
+    probe  = new();
+    loaded = load_hits({dir, "/reset_hits.txt"}, probe_last);
+    loaded &= probe.load({dir, "/reset_expect.txt"});
+    sb.note(loaded, $sformatf("cannot read the reset probe in %s", dir));
     @(negedge clk);
     rst_n = 1'b1;
 
-    // The block leaves reset at the second edge
+    // The block leaves reset at the second edge. The read's setup phase is
+    // the last cycle in reset, so that its access phase is the first cycle
+    // out of reset. The sources start their words at that edge too.
     @(posedge clk);
-    @(posedge clk);
+    play <= 1'b1;
     apb_read(ADDR_ID, rdata, ok);
     sb.note(ok && rdata == ID_EXPECTED, $sformatf(
             "first read after reset: ID %08h, ok %0b", rdata, ok));
@@ -308,6 +324,21 @@ module tb_top;
     sb.note(refused, "SCRATCH write with a partial pstrb not refused");
     apb_read(ADDR_SCRATCH, rdata, ok);
     sb.note(ok && rdata == 32'h0, $sformatf("SCRATCH after refused write: %08h", rdata));
+
+    // Probe event out, then back to the case
+    probe_start = cycle;
+    while (probe.events_observed < probe.events_expected() && cycle - probe_start < PROBE_CYCLES) begin
+      @(posedge clk);
+    end
+    probe.finish();
+    sb.note(probe.failed == 0 && probe.passed > 0, $sformatf(
+            "reset probe: %0d passed, %0d failed", probe.passed, probe.failed));
+    probe = null;
+    play <= 1'b0;
+    loaded = load_hits({dir, "/hits.txt"}, last_hit_cycle);
+    sb.note(loaded, $sformatf("cannot reload %s/hits.txt", dir));
+    apb_write(ADDR_CTRL, 32'h1, 4'hF, refused);
+    sb.note(!refused, "counter clear after the reset probe refused");
   endtask
 
   // COUNTERS
