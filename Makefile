@@ -14,11 +14,12 @@ RTL_F := rtl/lst.f
 VLT   := rtl/lint.vlt
 
 # Every folder with a files.f is one testbench, top module tb_<name>. The
-# top-level testbench in dv/tb is named top.
+# top-level testbench in dv/tb is named top, and its minimal build in
+# dv/tb/minimal top_minimal.
 UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
-TOP_TESTS  := $(if $(wildcard dv/tb/files.f),top)
+TOP_TESTS  := $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb/minimal/files.f),top_minimal)
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
-test_dir    = $(if $(filter top,$1),dv/tb,dv/unit/$1)
+test_dir    = $(if $(filter top,$1),dv/tb,$(if $(filter top_minimal,$1),dv/tb/minimal,dv/unit/$1))
 
 SBY_FILES  := $(wildcard dv/formal/*/*.sby)
 PROOFS     := $(patsubst dv/formal/%.sby,%,$(SBY_FILES))

@@ -1,4 +1,6 @@
-module tb_top;
+module tb_top #(
+    parameter lst_pkg::lst_cfg_t CFG = lst_pkg::CFG_DEFAULT
+);
   import tb_top_pkg::*;
 
   localparam int LAYERS = lst_pkg::LAYERS;
@@ -13,6 +15,10 @@ module tb_top;
   localparam longint PROBE_CYCLES = 2000;
   localparam logic [31:0] ID_EXPECTED = 32'h4C535446;
   localparam logic [31:0] SCRATCH_PATTERN = 32'hA5C3_0F96;
+
+  // The model knows the default and the minimal build
+  localparam bit BUILD_DEFAULT = CFG.fit_en && CFG.rz_en && CFG.dedup_en;
+  localparam bit BUILD_MINIMAL = !CFG.fit_en && !CFG.rz_en && !CFG.dedup_en;
 
   // DUT PORTS
   logic                            clk;
@@ -92,7 +98,7 @@ module tb_top;
 
   // DUT
   lst_top #(
-      .CFG(lst_pkg::CFG_DEFAULT)
+      .CFG(CFG)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -410,13 +416,20 @@ module tb_top;
     sb.finish();
     sb.write_observed({dir, "/observed.txt"});
     sb.note(bfm_errors() == 0, $sformatf("%0d protocol or link errors", bfm_errors()));
+    sb.note(BUILD_DEFAULT || BUILD_MINIMAL, "the model has no build for this configuration");
 
     // The model checks prefixes, cut events and the targets
     case_path = arg_string("case", "");
     root = arg_string("root", ".");
     if (case_path != "" && arg_int("check", 1) != 0) begin
       if (case_path[0] != "/") case_path = {root, "/", case_path};
-      command = $sformatf("python3 %s/dv/model/lst_model.py check %s %s", root, case_path, dir);
+      command = $sformatf(
+          "python3 %s/dv/model/lst_model.py check %s %s --build %s",
+          root,
+          case_path,
+          dir,
+          BUILD_MINIMAL ? "minimal" : "default"
+      );
       $display("INFO %s", command);
       $fflush();
       status = $system(command);
