@@ -513,6 +513,27 @@ def case_egress_full(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+def case_dense_cross(case, rng):
+    """Eight hits in bin 20 of layers 1, 2, 4 and 5, which are the bitmap
+    layers of one engine and projection layers of the other. Each engine
+    forms 64 triplets from its one seed hit and projects every one of them
+    into the other engine's dense bins, so that the expand and projection
+    reads of both engines meet on the same store banks. The two engines
+    fill the candidate buffer exactly."""
+    tables = flat_tables()
+    for eng in tables["eng"]:
+        eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
+                        {"ratio": 0, "offset": 0, "reverse": 0}]
+        eng["map"][0] = {"first_x": 20, "mask_x": 1, "first_y": 20, "mask_y": 1,
+                         "neg": 0, "pos": 1}
+        eng["min_hits"] = 5
+        for proj in eng["proj"]:
+            proj.update({"off_phi": 20, "win_phi": 2, "win_z": 2047, "range": 1})
+    dense = [[(20, int(rng.integers(-10, 11))) for _ in range(8)] for _ in range(4)]
+    layers = [dense[0], dense[1], [(100, 0)], dense[2], dense[3], [(300, 0)]]
+    return stimulus(tables, lst_gen.program_ops(tables, None), layer_event(1, layers, 0))
+
+
 KINDS = {
     "straight_example": case_straight_example,
     "curved": case_curved,
@@ -528,6 +549,7 @@ KINDS = {
     "commit_lost_event": case_commit_lost_event,
     "full_empty_light": case_full_empty_light,
     "egress_full": case_egress_full,
+    "dense_cross": case_dense_cross,
 }
 
 
