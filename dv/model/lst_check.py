@@ -157,6 +157,8 @@ def check(case_path, outdir, build):
     compared = []
     index = 0
     dropped = 0
+    unpredicted = 0
+    unpredicted_match = 0
     for result in results:
         tag = result.event.tag
 
@@ -195,9 +197,24 @@ def check(case_path, outdir, build):
                     break
         tally.check(same, f"event {tag}: output words differ")
         compared.append((result, words))
+
+        # A cut the model did not predict still fails, but the output is
+        # also held against the model under the trailer's own prefixes
+        t = lst_core.decode_trailer(words[-1])
+        if not same and result.certain and (t["cut"] or t["cand_full"]):
+            unpredicted += 1
+            shown = result.words(prefixes=t["prefixes"] if result.processed else (0, 0),
+                                 cut=bool(t["cut"]), cand_full=bool(t["cand_full"]),
+                                 entered=t["entered"], out_full=bool(t["out_full"]),
+                                 tracks_written=t["tracks"] if t["out_full"] else None)
+            unpredicted_match += shown == words
     tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
     if backpressure:
         print(f"events dropped whole: {dropped}")
+    if unpredicted:
+        print(f"events cut or with a full candidate buffer that the model did not predict: "
+              f"{unpredicted}, {unpredicted_match} of them as the model gives them "
+              f"for their trailers")
 
     # COUNTERS
     counters = read_counters(os.path.join(outdir, "counters.txt"))
