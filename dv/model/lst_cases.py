@@ -5,6 +5,7 @@ import numpy as np
 
 import lst_core
 import lst_gen
+import lst_model
 import lst_regs
 from lst_core import hit_word, header_word, trailer_word, invalid_word
 
@@ -457,6 +458,202 @@ def case_map_swap(case, rng):
     return stimulus(tables, ops, words, truth=truth, info=info, proc_bound=216)
 
 
+# TABLE SWITCH UNDER AN EVENT TAIL
+
+def table_version(tables, version):
+    """Tables with the minimum hit count, chi-square cut and duplicate
+    threshold of one entry of a case's version list, decoded from their
+    register writes as the model decodes a commit."""
+    tables = copy.deepcopy(tables)
+    for eng in tables["eng"]:
+        eng["min_hits"] = version["min_hits"]
+    tables["chi_cut"] = version["chi_cut"]
+    tables["dup_n"] = version["dup_n"]
+    shadow = {addr: data & lst_regs.TABLE_MASK[addr]
+              for addr, data in lst_regs.encode_tables(tables)}
+    return lst_regs.decode_tables(shadow, np.asarray(tables["fit_coef"]))
+
+
+def version_writes(version, cycle):
+    writes = [(lst_regs.eng_addr(engine, 0x008), version["min_hits"]) for engine in range(2)]
+    writes += [(lst_regs.FIT_CHI_CUT, version["chi_cut"]), (lst_regs.DUP_N, version["dup_n"])]
+    return [{"op": "W", "addr": addr, "data": data, "cycle": cycle + 4 * n}
+            for n, (addr, data) in enumerate(writes)]
+
+
+def model_event(layers, tables):
+    """The event record that ingest keeps from generated layers."""
+    event = lst_core.Event(0, 0, 0)
+    for layer, hits in enumerate(layers):
+        ing = tables["ing"][layer]
+        for phi, z, label in hits:
+            bin_ = (phi - ing["phi_low"]) >> ing["shift"]
+            if ing["phi_low"] <= phi <= ing["phi_high"] and bin_ < 512:
+                if len(event.hits[layer]) < lst_core.HITS_MAX:
+                    event.hits[layer].append((phi, z, bin_, label))
+    return event
+
+
+def event_tracks(event, tables, candidates=None):
+    build = lst_core.BUILD_DEFAULT
+    if candidates is None:
+        candidates = [lst_core.run_engine(event, tables, engine, build)[0] for engine in (0, 1)]
+    tracks = lst_core.select_tracks(candidates, (256, 256), tables["dup_n"], build)
+    return [tuple(lst_core.track_words(track)) for track in tracks]
+
+
+def tail_changes(event, old, new, count=2):
+    """True when each of the last `count` seed hits with candidates on each
+    engine, run alone under the new tables, changes the event's tracks, and
+    the new chi-square cut and duplicate threshold alone change them too."""
+    build = lst_core.BUILD_DEFAULT
+    runs = [[lst_core.run_engine(event, tables, engine, build)[0] for engine in (0, 1)]
+            for tables in (old, new)]
+    base = event_tracks(event, old, runs[0])
+    for engine in (0, 1):
+        seeds = sorted({c["seed"] for run in runs for c in run[engine]})
+        if len(seeds) < count:
+            return False
+        for seed in seeds[-count:]:
+            mixed = list(runs[0])
+            mixed[engine] = ([c for c in runs[0][engine] if c["seed"] < seed]
+                             + [c for c in runs[1][engine] if c["seed"] == seed]
+                             + [c for c in runs[0][engine] if c["seed"] > seed])
+            if event_tracks(event, old, mixed) == base:
+                return False
+    downstream = copy.deepcopy(old)
+    downstream["chi_cut"] = new["chi_cut"]
+    downstream["dup_n"] = new["dup_n"]
+    return event_tracks(event, downstream) != base
+
+
+def tail_event(rng, geo, old, new, case):
+    """A heavy event whose last seed hits on each engine are tracks that one
+    table version keeps and the other drops. Each engine gets two tracks it
+    finds with six hits, loses projection hits until exactly one version's
+    minimum hit count passes, and has its seed hit moved to the end of its
+    seed layer."""
+    build = lst_core.BUILD_DEFAULT
+    low = max(min(old["eng"][0]["min_hits"], new["eng"][0]["min_hits"]), 3)
+    high = max(old["eng"][0]["min_hits"], new["eng"][0]["min_hits"])
+    keep = high - 1 if high > low else 6
+
+    def load(layers):
+        event = model_event(layers, old)
+        total = 0
+        for engine in (0, 1):
+            _, stats = lst_core.run_engine(event, old, engine, build)
+            total += stats["roads"] + stats["triplets"] + stats["candidates"]
+        return total
+
+    for _ in range(case.get("attempts", 40)):
+        draws = [lst_gen.curved_event(rng, geo, case.get("tracks", 20),
+                                      case.get("hits_per_layer", 48))
+                 for _ in range(case.get("draws", 4))]
+        layers, truth = max(draws, key=lambda draw: load(draw[0]))
+        layers = [list(hits) for hits in layers]
+        event = model_event(layers, old)
+
+        # two clean six-hit tracks per engine
+        chosen = []
+        for engine in (0, 1):
+            labels = []
+            for c in lst_core.run_engine(event, old, engine, build)[0]:
+                own = set(c["labels"])
+                if len(own) == 1 and c["mask"] == 0x3F and min(own) >= 0:
+                    labels.append(c["labels"][0])
+            labels = [label for label in dict.fromkeys(labels) if label not in chosen]
+            if len(labels) < 2:
+                break
+            picks = rng.choice(len(labels), 2, replace=False)
+            chosen += [labels[i] for i in picks]
+        if len(chosen) < 4:
+            continue
+
+        for n, label in enumerate(chosen):
+            layout = lst_core.ENGINE_LAYERS[n // 2]
+            lost = [int(layer) for layer in rng.permutation(layout["proj"])[:6 - keep]]
+            for layer in lost:
+                layers[layer] = [hit for hit in layers[layer] if hit[2] != label]
+            seed = layers[layout["seed"]]
+            layers[layout["seed"]] = ([hit for hit in seed if hit[2] != label]
+                                      + [hit for hit in seed if hit[2] == label])
+        if tail_changes(model_event(layers, old), old, new):
+            return layers, truth
+    raise ValueError("no event found whose tail changes with the table version")
+
+
+def case_table_tail(case, rng):
+    """Commits bound to the event behind a heavy one, each requested at its
+    own point of the heavy event: while it runs, around its processing
+    start and around its headers. The bound event fills early, so that it
+    is ready to start while the heavy event's last candidates are still in
+    the engines, the fitter and duplicate removal."""
+    base, info = curved_tables(case)
+    geo = info["geometry"]
+    period = case.get("period", 216)
+    versions = [table_version(base, version) for version in case["versions"]]
+    commits = case["commits"]
+    n_events = 4 * len(commits) + 1
+    heavy = {4 * i + 2: i for i in range(len(commits))}
+    words = []
+    truth = []
+    timing = []
+    for n in range(n_events):
+        start = n * period
+        if n in heavy:
+            i = heavy[n]
+            old = versions[i % len(versions)]
+            new = versions[(i + 1) % len(versions)]
+            layers, event_truth = tail_event(rng, geo, old, new, case)
+            event = lst_gen.event_words(1 + n, layers, start, rng,
+                                        spread=case["tail_spread"], skew=4)
+            late = commits[i].get("late_layer", 0)
+            event = [(t + late, layer, word, label) if layer == 5 else (t, layer, word, label)
+                     for t, layer, word, label in event]
+        elif n - 1 in heavy:
+            layers, event_truth = lst_gen.curved_event(rng, geo, case["next_tracks"],
+                                                       case["next_hits"])
+            event = lst_gen.event_words(1 + n, layers, start, rng,
+                                        spread=case["next_spread"], skew=4)
+        else:
+            layers, event_truth = lst_gen.curved_event(rng, geo, 20, 48)
+            event = lst_gen.event_words(1 + n, layers, start, rng,
+                                        spread=case.get("spread", 120), skew=8)
+        headers = [t for t, _, word, _ in event if word >> 62 == lst_core.WORD_HEADER]
+        trailers = [t for t, _, word, _ in event if word >> 62 == lst_core.WORD_TRAILER]
+        timing.append({"header": min(headers), "last_header": max(headers),
+                       "fill": max(trailers)})
+        words += event
+        truth.append(event_truth)
+
+    ops = lst_gen.program_ops(versions[0], None)
+    for n, i in sorted(heavy.items()):
+        new = case["versions"][(i + 1) % len(versions)]
+        commit = commits[i]
+        writes = version_writes(new, timing[n - 1]["header"] + case.get("write_offset", 100))
+        if commit["ref"] == "next_header":
+            cycle = timing[n + 1]["header"] + commit["offset"]
+        else:
+            cycle = timing[n][commit["ref"]] + commit["offset"]
+
+        # binds to event n + 1, clear of the model's guard band
+        if not (timing[n]["header"] + lst_model.COMMIT_GUARD <= cycle
+                and cycle + lst_model.COMMIT_GUARD + 2 <= timing[n + 1]["header"]
+                and writes[-1]["cycle"] + 4 <= cycle):
+            raise ValueError(f"commit {i} at cycle {cycle} does not bind to event {n + 1}")
+        ops += writes
+        ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": cycle})
+
+        # refused while the commit is pending
+        if cycle + 4 + 2 <= timing[n + 1]["header"]:
+            ops.append({"op": "W", "addr": lst_regs.FIT_CHI_CUT, "data": 1, "cycle": cycle + 4})
+
+    end = n_events * period + 6000
+    ops.append({"op": "R", "addr": lst_regs.STATUS, "cycle": end})
+    return stimulus(versions[0], ops, words, truth=truth, info=info, proc_bound=216)
+
+
 def both_roads_tables():
     """The all-roads map on both engines, with nothing removed as a
     duplicate, so that every candidate leaves as a track."""
@@ -550,6 +747,7 @@ KINDS = {
     "full_empty_light": case_full_empty_light,
     "egress_full": case_egress_full,
     "dense_cross": case_dense_cross,
+    "table_tail": case_table_tail,
 }
 
 
