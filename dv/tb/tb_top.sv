@@ -436,6 +436,9 @@ module tb_top #(
       sb.note(status == 0, $sformatf("model check exited with %0d", status));
     end
 
+    ->tb_perf_pkg::report;
+    #1;
+
     $display("%0d passed, %0d failed", sb.passed, sb.failed);
     $fflush();
     if (sb.failed != 0) $fatal(1, "top-level test failed");
