@@ -15,6 +15,9 @@ engine/lst_shifter.sv
 engine/lst_align.sv
 engine/lst_coinc.sv
 engine/lst_pse.sv
+engine/lst_expand_plan.sv
+engine/lst_expand_hits.sv
+engine/lst_expand_trip.sv
 engine/lst_expand.sv
 engine/lst_project.sv
 engine/lst_engine.sv

@@ -12,7 +12,8 @@ LST_COMMON := $(filter pkg/% common/%,$(LST_FILES))
 LST_UNIT_FILES_align   = engine/lst_shifter.sv engine/lst_align.sv
 LST_UNIT_FILES_coinc   = engine/lst_coinc.sv
 LST_UNIT_FILES_pse     = engine/lst_pse.sv
-LST_UNIT_FILES_expand  = engine/lst_expand.sv
+LST_UNIT_FILES_expand  = engine/lst_expand_plan.sv engine/lst_expand_hits.sv \
+                         engine/lst_expand_trip.sv engine/lst_expand.sv
 LST_UNIT_FILES_project = engine/lst_project.sv
 LST_UNIT_FILES_store   = store/lst_store.sv
 

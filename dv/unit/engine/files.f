@@ -7,6 +7,9 @@
 ../../../rtl/engine/lst_align.sv
 ../../../rtl/engine/lst_coinc.sv
 ../../../rtl/engine/lst_pse.sv
+../../../rtl/engine/lst_expand_plan.sv
+../../../rtl/engine/lst_expand_hits.sv
+../../../rtl/engine/lst_expand_trip.sv
 ../../../rtl/engine/lst_expand.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_engine.sv

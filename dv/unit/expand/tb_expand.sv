@@ -8,6 +8,10 @@ module tb_expand;
   localparam int BINS = CFG.bin_count;
   localparam int WATCHDOG = 3_000_000;
 
+  // Lane targets on back-to-back roads without stalls, in the steady state
+  localparam real ROAD_RATE_TARGET = 1.0;  // roads per cycle, one hit per bin
+  localparam real TRIPLET_RATE_TARGET = 2.0;  // triplets formed per cycle
+
   // Exit status without the simulator's own abort message after the result line
   import "DPI-C" function void exit(input int status);
 
@@ -154,6 +158,83 @@ module tb_expand;
   int         formed;
   int         roads_in;
 
+  // Per seed hit, for the steady-state rates
+  int         seed_roads   [$];
+  int         seed_formed  [$];
+  int         seed_done    [$];  // cycle of the seed hit's last item
+  bit         seed_open;
+
+  // READ SHARING
+  // Requests at the reader models are matched to seed hits in order. Every
+  // occupied bin of a seed hit's roads must be named exactly once while that
+  // seed hit is being read.
+  class seed_reads;
+    bit pending[2][int];
+    bit done[2][int];
+    bit closed;
+  endclass
+
+  seed_reads read_seeds [$];
+  int        read_seed  [2];
+  int        bins_read  [2];
+  int        bins_needed[2];
+  int        bins_named [2];  // by roads, before sharing
+
+  function automatic void reads_clear();
+    read_seeds.delete();
+    read_seed   = '{0, 0};
+    bins_read   = '{0, 0};
+    bins_needed = '{0, 0};
+    bins_named  = '{0, 0};
+  endfunction
+
+  function automatic void reads_road(input lst_road_t r);
+    if (read_seeds.size() == 0 || read_seeds[$].closed) begin
+      seed_reads fresh;
+      fresh = new();
+      read_seeds.push_back(fresh);
+    end
+    for (int l = 0; l < 2; l++) begin
+      int_list_t bin_list;
+      int base;
+      base = (l == 0) ? int'(r.ctx.base_x) : int'(r.ctx.base_y);
+      bin_list = road_bins(CFG, tab, int'(r.road), l, base, (l == 0) ? list_x : list_y);
+      bins_named[l] += bin_list.size();
+      foreach (bin_list[i]) begin
+        int bin;
+        bin = bin_list[i];
+        if (!read_seeds[$].pending[l].exists(bin) && !read_seeds[$].done[l].exists(bin)) begin
+          read_seeds[$].pending[l][bin] = 1'b1;
+          bins_needed[l]++;
+        end
+      end
+    end
+    read_seeds[$].closed = r.last;
+  endfunction
+
+  function automatic void reads_request(input int l, input lst_rdreq_t q);
+    int named[$];
+    if (q.rd_km1) named.push_back(int'(q.bin) - 1);
+    if (q.rd_k) named.push_back(int'(q.bin));
+    foreach (named[i]) begin
+      int s;
+      while (read_seed[l] < read_seeds.size() && read_seeds[read_seed[l]].closed
+             && read_seeds[read_seed[l]].pending[l].size() == 0) begin
+        read_seed[l]++;
+      end
+      s = read_seed[l];
+      bins_read[l]++;
+      if (s < read_seeds.size() && read_seeds[s].pending[l].exists(named[i])) begin
+        read_seeds[s].pending[l].delete(named[i]);
+        read_seeds[s].done[l][named[i]] = 1'b1;
+        check(1'b1, "");
+      end else begin
+        check(1'b0, $sformatf(
+              "layer %0d bin %0d read again or not needed by seed hit %0d", l, named[i], s));
+      end
+    end
+  endfunction
+
   function automatic string trip_text(input lst_trip_t t);
     return $sformatf(
         "seed %0d road %0d last %0b none %0b s %0d x %0d y %0d ka %0d kb %0d kc %0d par %0d %0d %0d %0d",
@@ -175,6 +256,10 @@ module tb_expand;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n && flush) begin
+      reads_clear();
+      seed_open = 1'b0;
+    end
     if (rst_n && !flush) begin
       if (in_valid && in_ready) begin
         trip_list_t trips;
@@ -186,6 +271,14 @@ module tb_expand;
         foreach (pass[i]) if (!pass[i]) rz_fail_seen++;
         formed += all.size();
         foreach (trips[i]) expected.push_back(trips[i]);
+        if (!seed_open) begin
+          seed_roads.push_back(0);
+          seed_formed.push_back(0);
+        end
+        seed_roads[$]++;
+        seed_formed[$] += all.size();
+        seed_open = !in.last;
+        reads_road(in);
         if (first_in < 0) first_in = cycle;
         roads_in++;
       end
@@ -197,11 +290,20 @@ module tb_expand;
           want = expected.pop_front();
           check(out == want, $sformatf("item %s, expected %s", trip_text(out), trip_text(want)));
         end
+        if (out.last) seed_done.push_back(cycle);
         if (out.none) none_seen++;
         else trip_count++;
         if (out_count == 0) first_out = cycle;
         last_out = cycle;
         out_count++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      for (int l = 0; l < 2; l++) begin
+        if (rd_req_valid[l] && rd_req_ready[l]) reads_request(l, rd_req[l]);
       end
     end
   end
@@ -288,14 +390,22 @@ module tb_expand;
     return hits;
   endfunction
 
-  function automatic lst_eng_tab_t random_tab(input int mask_kind);
+  // A first_span above 0 draws every first position from first_low..+span,
+  // so that the roads of one seed hit overlap
+  function automatic lst_eng_tab_t random_tab(input int mask_kind, input int first_low = 0,
+                                              input int first_span = 0);
     lst_eng_tab_t t;
     t = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      t.map[e].pos_en  = 1'b1;
-      t.map[e].neg_en  = 1'b1;
-      t.map[e].first_x = POS_W'((stim_range(9) == 0) ? stim_range(127, 122) : stim_range(127));
-      t.map[e].first_y = POS_W'((stim_range(9) == 0) ? stim_range(127, 122) : stim_range(127));
+      t.map[e].pos_en = 1'b1;
+      t.map[e].neg_en = 1'b1;
+      if (first_span > 0) begin
+        t.map[e].first_x = POS_W'(first_low + int'(stim_range(first_span)));
+        t.map[e].first_y = POS_W'(first_low + int'(stim_range(first_span)));
+      end else begin
+        t.map[e].first_x = POS_W'((stim_range(9) == 0) ? stim_range(127, 122) : stim_range(127));
+        t.map[e].first_y = POS_W'((stim_range(9) == 0) ? stim_range(127, 122) : stim_range(127));
+      end
       case (mask_kind)
         1: begin
           t.map[e].mask_x = 4'b1111;
@@ -391,6 +501,9 @@ module tb_expand;
     in_valid = 1'b0;
   endtask
 
+  int phase_named;
+  int phase_read;
+
   task automatic drain(input string phase);
     int quiet;
     quiet = 0;
@@ -405,6 +518,18 @@ module tb_expand;
     formed = 0;
     check(store_errors[0] == 0 && store_errors[1] == 0, $sformatf(
           "%s: the store model saw a bad request", phase));
+    begin
+      int left;
+      left = 0;
+      foreach (read_seeds[i])
+      left += read_seeds[i].pending[0].size() + read_seeds[i].pending[1].size();
+      check(left == 0, $sformatf("%s: %0d bins of a seed hit never read", phase, left));
+    end
+    $display("%s: bins read %0d X, %0d Y, for %0d X, %0d Y named by the roads", phase,
+             bins_read[0], bins_read[1], bins_named[0], bins_named[1]);
+    phase_named = bins_named[0] + bins_named[1];
+    phase_read  = bins_read[0] + bins_read[1];
+    reads_clear();
   endtask
 
   task automatic reset_dut();
@@ -435,15 +560,16 @@ module tb_expand;
   // roads are drawn again until the model predicts a triplet, and an R-z
   // failure when need_fail is set, so that the phase checks cannot meet an
   // empty phase.
-  task automatic random_phase(input string phase, input int seeds, input int mask_kind,
-                              input int base_low, input int base_high, input int road_low,
-                              input int road_high, input int reverse = -1,
-                              input bit all_pass = 1'b0, input bit need_fail = 1'b0);
+  task automatic random_phase(
+      input string phase, input int seeds, input int mask_kind, input int base_low,
+      input int base_high, input int road_low, input int road_high, input int reverse = -1,
+      input bit all_pass = 1'b0, input bit need_fail = 1'b0, input int most = 4,
+      input int first_low = 0, input int first_span = 0);
     lst_road_t roads[$];
     int trips;
     int fails;
     for (int attempt = 0; attempt < 200; attempt++) begin
-      tab = random_tab(mask_kind);
+      tab = random_tab(mask_kind, first_low, first_span);
       if (reverse >= 0) begin
         tab.align[0].reverse = 1'(reverse);
         tab.align[1].reverse = 1'(reverse);
@@ -451,7 +577,7 @@ module tb_expand;
       if (all_pass) tab.rz.tol = '1;
       roads.delete();
       for (int s = 0; s < seeds; s++) begin
-        add_seed(roads, s, base_low, base_high, road_low, road_high, 4);
+        add_seed(roads, s, base_low, base_high, road_low, road_high, most);
       end
       trips = planned(roads, 0, fails);
       if (trips > 0 && (!need_fail || fails > 0)) break;
@@ -462,27 +588,69 @@ module tb_expand;
     drain(phase);
   endtask
 
-  // Measures the rate of a steady stream of roads; returns items per cycle
+  // Measures a steady stream of roads, per_seed consecutive roads to a seed
+  // hit. roads_rate and items_rate count from the first road in to the last
+  // item out. The steady rates count the roads and formed triplets of every
+  // seed hit but the first, over the cycles between the first and the last
+  // seed hit's closing item.
   task automatic rate_phase(input string phase, input int roads_count, input int base_mod,
-                            input int road_high, output real roads_rate, output real items_rate);
+                            input int road_high, output real roads_rate, output real items_rate,
+                            output real steady_roads, output real steady_triplets,
+                            input int per_seed = 1, input bit seed_z_zero = 1'b0);
     lst_road_t roads[$];
     lst_hit_t seed;
     int start_count;
+    int window;
+    int later_roads;
+    int later_triplets;
     seed = make_hit(0, 0);
-    for (int i = 0; i < roads_count; i++) begin
-      roads.push_back(make_road(seed, i, i % base_mod, i % base_mod, stim_range(road_high), 1'b1));
+    if (seed_z_zero) seed.z = '0;
+    for (int i = 0; i < roads_count; i += per_seed) begin
+      if (per_seed == 1) begin
+        roads.push_back(make_road(seed, i, i % base_mod, i % base_mod, stim_range(road_high), 1'b1
+                        ));
+      end else begin
+        int first_road;
+        int idx;
+        idx = i / per_seed;
+        first_road = int'(stim_range(road_high - per_seed + 1));
+        for (int r = 0; r < per_seed; r++) begin
+          roads.push_back(
+              make_road(seed, idx, idx % base_mod, idx % base_mod, first_road + r, r == per_seed - 1
+              ));
+        end
+      end
     end
     start_count = out_count;
     first_in = -1;
+    seed_roads.delete();
+    seed_formed.delete();
+    seed_done.delete();
+    seed_open = 1'b0;
     send_roads(roads);
     drain(phase);
     roads_rate = real'(roads_count) / real'(last_out - first_in + 1);
     items_rate = real'(out_count - start_count) / real'(last_out - first_in + 1);
+    check(seed_done.size() == seed_roads.size() && seed_done.size() >= 2, $sformatf(
+          "%s: %0d seed hits closed of %0d", phase, seed_done.size(), seed_roads.size()));
+    window = seed_done[$] - seed_done[0];
+    later_roads = 0;
+    later_triplets = 0;
+    for (int i = 1; i < seed_roads.size(); i++) begin
+      later_roads += seed_roads[i];
+      later_triplets += seed_formed[i];
+    end
+    steady_roads = real'(later_roads) / real'(window);
+    steady_triplets = real'(later_triplets) / real'(window);
+    $display("%s: %0d roads and %0d triplets in %0d cycles, %.3f roads and %.3f triplets per cycle",
+             phase, later_roads, later_triplets, window, steady_roads, steady_triplets);
   endtask
 
   initial begin
     real roads_rate;
     real items_rate;
+    real steady_roads;
+    real steady_triplets;
     lst_road_t roads[$];
     hit_list_t x;
     hit_list_t y;
@@ -595,6 +763,26 @@ module tb_expand;
       check(trip_count - sat_before == 2, "bounds: two of three triplets pass the R-z test");
     end
 
+    // Back-to-back roads of one seed hit over common bins, with store stalls
+    set_layers(random_layer(100, 0, 200), random_layer(90, 0, 200));
+    random_phase("shared", 20, 0, -20, 120, 0, 127, -1, 1'b0, 1'b0, 64, 40, 12);
+    check(phase_read < phase_named, "shared: no bin read was shared");
+
+    // All 128 roads of one seed hit fire over fully occupied bins
+    x.delete();
+    y.delete();
+    for (int b = 0; b < 128; b++) x.push_back(make_hit(b, b));
+    for (int b = 0; b < 128; b++) y.push_back(make_hit(b, b));
+    set_layers(x, y);
+    tab = random_tab(1);
+    tab.align[0].reverse = 1'b0;
+    tab.align[1].reverse = 1'b0;
+    roads.delete();
+    for (int s = 0; s < 3; s++) add_seed(roads, s, 0, 0, 0, 127, 128);
+    check(roads.size() == 3 * 128, $sformatf("all_roads: %0d roads fired of 384", roads.size()));
+    send_roads(roads);
+    drain("all_roads");
+
     // Flush in mid-stream
     // The flush follows the acceptance of half the roads, whatever the design's
     // speed. The road offered during the flush cycle may be dropped, so only the
@@ -653,9 +841,31 @@ module tb_expand;
     for (int b = 0; b < 128; b++) x.push_back(make_hit(b, b));
     for (int b = 0; b < 128; b++) y.push_back(make_hit(b, b));
     set_layers(x, y);
-    rate_phase("rate_roads", 400, 32, 31, roads_rate, items_rate);
+    rate_phase("rate_roads", 400, 32, 31, roads_rate, items_rate, steady_roads, steady_triplets);
     $display("rate: %.3f roads per cycle with one hit per bin", roads_rate);
     check(roads_rate >= 0.95, "rate: under 0.95 roads per cycle with one hit per bin");
+    check(
+        steady_roads >= ROAD_RATE_TARGET, $sformatf(
+        "rate_roads: %.3f roads per cycle, under the target of %.1f", steady_roads, ROAD_RATE_TARGET
+        ));
+
+    // Eight roads to a seed hit, each bin shared by two roads
+    for (int e = 0; e < ENTRIES; e++) begin
+      tab.map[e].first_x = POS_W'(e / 2);
+      tab.map[e].first_y = POS_W'(e / 2);
+    end
+    rate_phase("rate_shared_roads", 400, 32, 31, roads_rate, items_rate, steady_roads,
+               steady_triplets, 8);
+    check(phase_read < phase_named, "rate_shared_roads: no bin read was shared");
+    check(steady_roads >= ROAD_RATE_TARGET, $sformatf(
+          "rate_shared_roads: %.3f roads per cycle, under the target of %.1f",
+          steady_roads,
+          ROAD_RATE_TARGET
+          ));
+    for (int e = 0; e < ENTRIES; e++) begin
+      tab.map[e].first_x = POS_W'(e);
+      tab.map[e].first_y = POS_W'(e);
+    end
 
     // Three X and four Y hits per bin
     x.delete();
@@ -663,9 +873,43 @@ module tb_expand;
     for (int i = 0; i < 120; i++) x.push_back(make_hit(i, i / 3));
     for (int i = 0; i < 128; i++) y.push_back(make_hit(i, i / 4));
     set_layers(x, y);
-    rate_phase("rate_triplets", 60, 8, 23, roads_rate, items_rate);
+    rate_phase("rate_triplets", 60, 8, 23, roads_rate, items_rate, steady_roads, steady_triplets);
     $display("rate: %.3f triplets per cycle with several hits per bin", items_rate);
     check(items_rate >= 0.95, "rate: under 0.95 triplets per cycle");
+
+    // The same with one Y hit in four passing the R-z test, the oldest of its
+    // bin, so that at most one triplet of a pair passes and the output port
+    // does not limit the rate at which triplets are formed
+    y.delete();
+    for (int i = 0; i < 128; i++) begin
+      lst_hit_t h;
+      h   = make_hit(i, i / 4);
+      h.z = (i % 4 == 0) ? z_t'(0) : z_t'(1 + stim_range(200));
+      y.push_back(h);
+    end
+    set_layers(x, y);
+    tab.rz.drx = 16'd1;
+    tab.rz.dry = 16'd0;
+    tab.rz.tol = '0;
+    rate_phase("rate_formed", 60, 8, 23, roads_rate, items_rate, steady_roads, steady_triplets, 1,
+               1'b1);
+    check(steady_triplets >= TRIPLET_RATE_TARGET, $sformatf(
+          "rate_formed: %.3f triplets per cycle, under the target of %.1f",
+          steady_triplets,
+          TRIPLET_RATE_TARGET
+          ));
+    for (int e = 0; e < ENTRIES; e++) begin
+      tab.map[e].first_x = POS_W'(e / 2);
+      tab.map[e].first_y = POS_W'(e / 2);
+    end
+    rate_phase("rate_formed_shared", 160, 8, 23, roads_rate, items_rate, steady_roads,
+               steady_triplets, 8, 1'b1);
+    check(phase_read < phase_named, "rate_formed_shared: no bin read was shared");
+    check(steady_triplets >= TRIPLET_RATE_TARGET, $sformatf(
+          "rate_formed_shared: %.3f triplets per cycle, under the target of %.1f",
+          steady_triplets,
+          TRIPLET_RATE_TARGET
+          ));
 
     $display("%0d items compared, %0d closing items, %0d R-z failures", out_count, none_seen,
              rz_fail_seen);

@@ -1,0 +1,302 @@
+// Triplet arithmetic of one expand lane: seed parameters and R-z test, two pairs a cycle.
+module lst_expand_trip
+  import lst_pkg::*;
+#(
+    parameter lst_cfg_t CFG = CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the seed coefficients and the R-z constants are read here
+    input lst_eng_tab_t tab,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic                  tok_valid,
+    output logic                  tok_ready,
+    input  logic     [       1:0] tok_trip,
+    input  logic                  tok_seed_end,
+    input  cnt_t                  tok_seed_idx,
+    input  logic     [ROAD_W-1:0] tok_road,
+    input  lst_hit_t              tok_hit_s,
+    input  lst_hit_t              tok_hit_x,
+    input  lst_hit_t [       1:0] tok_hit_y,
+    input  bin_t                  tok_ka,
+    input  bin_t                  tok_kb,
+    input  bin_t                  tok_kc,
+
+    output logic      out_valid,
+    input  logic      out_ready,
+    output lst_trip_t out
+);
+
+  localparam int unsigned LANES = 2;  // Y hits per token
+  localparam int unsigned PHI_PROD_W = COEF_W + PHI_W + 1;
+  localparam int unsigned SUM_W = PHI_PROD_W + 2;
+  localparam int unsigned DZ_W = Z_W + 1;
+  localparam int unsigned RZ_PROD_W = DZ_W + 16;
+  localparam int unsigned RZ_DIFF_W = RZ_PROD_W + 1;
+  localparam int PAR_MAX = (1 << (PAR_W - 1)) - 1;
+  localparam int unsigned OUT_DEPTH = 2;
+
+  typedef struct packed {
+    logic [LANES-1:0]  trip;
+    logic              seed_end;
+    cnt_t              seed_idx;
+    logic [ROAD_W-1:0] road;
+    lst_hit_t          hit_s;
+    lst_hit_t          hit_x;
+    bin_t              ka;
+    bin_t              kb;
+    bin_t              kc;
+  } token_t;
+
+  token_t token;
+
+  logic trip_valid;
+  token_t trip_tok;
+  lst_hit_t [LANES-1:0] trip_y;
+  logic signed [DZ_W-1:0] trip_dzx;
+  logic signed [DZ_W-1:0] trip_dzy[LANES];
+  logic trip_load;
+
+  // S and X products are shared by the lanes, Y products are per lane
+  logic prod_valid;
+  token_t prod_tok;
+  lst_hit_t [LANES-1:0] prod_y;
+  logic signed [PHI_PROD_W-1:0] prod_sx[4][2];
+  logic signed [PHI_PROD_W-1:0] prod_py[LANES][4];
+  logic signed [RZ_PROD_W-1:0] prod_rzx;
+  logic signed [RZ_PROD_W-1:0] prod_rzy[LANES];
+  logic prod_load;
+
+  logic sum_valid;
+  token_t sum_tok;
+  lst_hit_t [LANES-1:0] sum_y;
+  logic signed [SUM_W-1:0] sum_par[LANES][4];
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [RZ_DIFF_W-1:0] sum_rz[LANES];  // unused without the R-z filter
+  // verilator lint_on UNUSEDSIGNAL
+  logic sum_load;
+
+  logic res_valid;
+  logic [LANES-1:0] res_emit;
+  lst_trip_t [LANES-1:0] res;
+  logic res_load;
+  logic res_pop;
+  logic [LANES-1:0] next_emit;
+  lst_trip_t [LANES-1:0] next_res;
+  logic [LANES-1:0] pass;
+  logic res_valid_item;
+  logic out_q_ready;
+  lst_trip_t res_item;
+
+  logic [3:0][1:0][PHI_W:0] par_sx;
+  logic [LANES-1:0][3:0][PHI_W:0] par_y;
+  logic [LANES-1:0] rz_pass;
+
+  // PIPELINE CONTROL
+  // The result stage holds both lanes and sends them out one at a time
+  assign res_valid_item = res_valid && (res_emit != '0);
+  assign res_pop = res_valid_item && out_q_ready;
+  assign res_load = !res_valid || (res_emit == '0) || (res_pop && (res_emit != '1));
+  assign sum_load = !sum_valid || res_load;
+  assign prod_load = !prod_valid || sum_load;
+  assign trip_load = !trip_valid || prod_load;
+  assign tok_ready = trip_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trip_valid <= 1'b0;
+      prod_valid <= 1'b0;
+      sum_valid  <= 1'b0;
+      res_valid  <= 1'b0;
+    end else if (flush) begin
+      trip_valid <= 1'b0;
+      prod_valid <= 1'b0;
+      sum_valid  <= 1'b0;
+      res_valid  <= 1'b0;
+    end else begin
+      if (trip_load) trip_valid <= tok_valid;
+      if (prod_load) prod_valid <= trip_valid;
+      if (sum_load) sum_valid <= prod_valid;
+      if (res_load) res_valid <= sum_valid;
+    end
+  end
+
+  // TRIPLET AND Z DIFFERENCES
+  always_comb begin
+    token          = '0;
+    token.trip     = tok_trip;
+    token.seed_end = tok_seed_end;
+    token.seed_idx = tok_seed_idx;
+    token.road     = tok_road;
+    token.hit_s    = tok_hit_s;
+    token.hit_x    = tok_hit_x;
+    token.ka       = tok_ka;
+    token.kb       = tok_kb;
+    token.kc       = tok_kc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (trip_load && tok_valid) begin
+      trip_tok <= token;
+      trip_y   <= tok_hit_y;
+      trip_dzx <= DZ_W'(tok_hit_x.z) - DZ_W'(tok_hit_s.z);
+      for (int b = 0; b < LANES; b++) begin
+        trip_dzy[b] <= DZ_W'(tok_hit_y[b].z) - DZ_W'(tok_hit_s.z);
+      end
+    end
+  end
+
+  // PRODUCTS
+  // Inputs S, X, Y are the phi strips for curvature and phi0, z for the rest
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      par_sx[j][0] = (j < 2) ? {1'b0, trip_tok.hit_s.phi} : (PHI_W + 1)'(trip_tok.hit_s.z);
+      par_sx[j][1] = (j < 2) ? {1'b0, trip_tok.hit_x.phi} : (PHI_W + 1)'(trip_tok.hit_x.z);
+      for (int b = 0; b < LANES; b++) begin
+        par_y[b][j] = (j < 2) ? {1'b0, trip_y[b].phi} : (PHI_W + 1)'(trip_y[b].z);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_load && trip_valid) begin
+      prod_tok <= trip_tok;
+      prod_y   <= trip_y;
+      for (int j = 0; j < 4; j++) begin
+        for (int i = 0; i < 2; i++) begin
+          prod_sx[j][i] <= PHI_PROD_W'(tab.seed_coef[j][i]) * PHI_PROD_W'(signed'(par_sx[j][i]));
+        end
+        for (int b = 0; b < LANES; b++) begin
+          prod_py[b][j] <= PHI_PROD_W'(tab.seed_coef[j][2]) * PHI_PROD_W'(signed'(par_y[b][j]));
+        end
+      end
+      prod_rzx <= RZ_PROD_W'(trip_dzx) * RZ_PROD_W'(tab.rz.dry);
+      for (int b = 0; b < LANES; b++) begin
+        prod_rzy[b] <= RZ_PROD_W'(trip_dzy[b]) * RZ_PROD_W'(tab.rz.drx);
+      end
+    end
+  end
+
+  // SUMS
+  always_ff @(posedge clk) begin
+    if (sum_load && prod_valid) begin
+      sum_tok <= prod_tok;
+      sum_y   <= prod_y;
+      for (int b = 0; b < LANES; b++) begin
+        for (int j = 0; j < 4; j++) begin
+          sum_par[b][j] <= SUM_W'(prod_sx[j][0]) + SUM_W'(prod_sx[j][1]) + SUM_W'(prod_py[b][j])
+              + SUM_W'(2048);
+        end
+        sum_rz[b] <= RZ_DIFF_W'(prod_rzy[b]) - RZ_DIFF_W'(prod_rzx);
+      end
+    end
+  end
+
+  // ROUNDING, SATURATION AND R-Z TEST
+  // The seed's end rides on the lane of the last pair, as an empty item if
+  // that pair fails, so the item stream is that of a one-pair replay
+  assign next_emit[0] = pass[0] || (sum_tok.seed_end && !sum_tok.trip[1]);
+  assign next_emit[1] = pass[1] || (sum_tok.seed_end && sum_tok.trip[1]);
+
+  for (genvar b = 0; b < LANES; b++) begin : g_lane
+    if (CFG.rz_en) begin : g_rz
+      logic [RZ_DIFF_W-1:0] rz_abs;
+      assign rz_abs = sum_rz[b][RZ_DIFF_W-1] ? RZ_DIFF_W'(-sum_rz[b]) : RZ_DIFF_W'(sum_rz[b]);
+      assign rz_pass[b] = (32'(rz_abs) <= tab.rz.tol);
+    end else begin : g_no_rz
+      assign rz_pass[b] = 1'b1;
+    end
+
+    assign pass[b] = sum_tok.trip[b] && rz_pass[b];
+
+    always_comb begin
+      next_res[b]          = '0;
+      next_res[b].seed_idx = sum_tok.seed_idx;
+      next_res[b].none     = !pass[b];
+      next_res[b].last     = sum_tok.seed_end && ((b == 1) || !sum_tok.trip[1]);
+      if (pass[b]) begin
+        next_res[b].road     = sum_tok.road;
+        next_res[b].hit_s    = sum_tok.hit_s;
+        next_res[b].hit_x    = sum_tok.hit_x;
+        next_res[b].hit_y    = sum_y[b];
+        next_res[b].ka       = sum_tok.ka;
+        next_res[b].kb       = sum_tok.kb;
+        next_res[b].kc       = sum_tok.kc;
+        next_res[b].par.curv = saturate(sum_par[b][0]);
+        next_res[b].par.phi0 = saturate(sum_par[b][1]);
+        next_res[b].par.z0   = saturate(sum_par[b][2]);
+        next_res[b].par.tanl = saturate(sum_par[b][3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_emit <= '0;
+    end else if (flush) begin
+      res_emit <= '0;
+    end else if (res_load) begin
+      res_emit <= sum_valid ? next_emit : '0;
+    end else if (res_pop) begin
+      res_emit[0] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res_load && sum_valid) res <= next_res;
+  end
+
+  function automatic par_t saturate(input logic signed [SUM_W-1:0] sum);
+    logic signed [SUM_W-1:0] shifted;
+    shifted = sum >>> COEF_FRAC;
+    if (shifted > SUM_W'(PAR_MAX)) return par_t'(PAR_MAX);
+    if (shifted < -SUM_W'(PAR_MAX) - 1) return par_t'(-PAR_MAX - 1);
+    return par_t'(shifted);
+  endfunction
+
+  // OUTPUT QUEUE
+  assign res_item = res_emit[0] ? res[0] : res[1];
+
+  // The queue's ready comes from its count alone, so out_ready does not
+  // reach back through the pipeline loads into the replay and the lookup.
+  // verilator lint_off PINCONNECTEMPTY
+  lst_fifo #(
+      .T    (lst_trip_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (res_valid_item),
+      .in_ready (out_q_ready),
+      .in_data  (res_item),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out
+  ));
+  a_res_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    res_valid_item && !out_q_ready |=> res_valid_item && $stable(
+      res_item
+  ));
+  a_none_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out.none |-> out.last);
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    tok_valid |-> !tok_trip[1] || tok_trip[0]);
+`endif
+
+endmodule
