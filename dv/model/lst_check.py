@@ -103,7 +103,7 @@ def expected_words(result, trailer, tally, backpressure):
         return result.words()
 
     cut = bool(t["cut"]) if result.cut_uncertain else result.cut
-    cand_full = bool(t["cand_full"]) if result.cand_full_uncertain else result.cand_full
+    cand_full = result.cand_full
     prefixes = tuple(t["prefixes"])
     if not result.processed:
         prefixes = (0, 0)
@@ -115,6 +115,11 @@ def expected_words(result, trailer, tally, backpressure):
         prefixes = full
     ok = all(p <= f for p, f in zip(prefixes, full))
     tally.check(ok, f"event {tag}: prefixes {prefixes} beyond the seed counts {full}")
+    if result.prefix_limit is not None:
+        limit = result.prefix_limit
+        tally.check(all(p <= m for p, m in zip(prefixes, limit)),
+                    f"event {tag}: prefixes {prefixes} above the in-order prefixes {limit} "
+                    f"of a full candidate buffer")
     within = sum(1 for engine in (0, 1) for c in result.candidates[engine]
                  if c["seed"] < prefixes[engine])
     entered = t["entered"]
@@ -163,7 +168,7 @@ def check(case_path, outdir, build):
         tag = result.event.tag
 
         # Where the model knows the output buffer's rows, a drop is exact
-        loose = backpressure and result.egress is None
+        loose = backpressure and result.egress is None and not result.room
         if result.egress is not None and result.egress[0] == "dropped":
             dropped += 1
             continue
@@ -238,6 +243,16 @@ def check(case_path, outdir, build):
 def expected_counters_observed(model, compared, dropped):
     from lst_model import expected_counters
     counters = expected_counters(model)
+
+    # After a full candidate buffer the snapshot holds the trailer's prefixes
+    results = [r for r in model["results"] if not r.stalled]
+    last = results[-1] if results else None
+    if (last is not None and last.processed and not last.cut_uncertain
+            and last.prefix_limit is not None and compared and compared[-1][0] is last):
+        t = lst_core.decode_trailer(compared[-1][1][-1])
+        counters["EV_PREFIX"] = t["prefixes"][0] | t["prefixes"][1] << 8
+        if "EV_INFO" in counters:
+            counters["EV_TRACKS"] = t["tracks"]
     if "TOT_DROPPED" in counters:
         return counters
 

@@ -462,7 +462,9 @@ class EventResult:
     """Expected outcome of one event.
 
     certain: the model predicts the output exactly. Otherwise the trailer
-    decides the prefixes and flags, and check() recomputes the tracks."""
+    decides the prefixes, and the cut flag where the cut is timing, and
+    check() recomputes the tracks. The candidate-buffer-full flag is always
+    the model's, because the same candidates enter in any order."""
 
     def __init__(self, event, version_number, tables):
         self.event = event
@@ -475,15 +477,16 @@ class EventResult:
         self.cut = False
         self.cut_uncertain = False
         self.cand_full = False
-        self.cand_full_uncertain = False
+        self.prefix_limit = None    # largest prefixes a full candidate buffer allows
         self.prefixes = (0, 0)
         self.entered = 0
         self.tracks = []
         self.egress = None      # ("written", tracks) or ("dropped",) where known
+        self.room = False       # the output buffer is known to take every track
 
     @property
     def certain(self):
-        return not (self.cut_uncertain or self.cand_full_uncertain)
+        return not self.cut_uncertain and self.prefix_limit is None
 
     def words(self, prefixes=None, cut=None, cand_full=None, entered=None,
               out_full=False, tracks_written=None, build=None):
@@ -507,6 +510,14 @@ class EventResult:
             return self.tracks
         return select_tracks(self.candidates, prefixes, self.tables["dup_n"],
                              build or self.build)
+
+
+def in_order_prefix(candidates, seeds):
+    """Prefix of an engine whose candidates fill the buffer alone and in
+    seed order."""
+    if len(candidates) > CANDIDATES_MAX:
+        return candidates[CANDIDATES_MAX]["seed"]
+    return seeds
 
 
 def process_events(events, versions, build, proc_bound=None):
@@ -563,18 +574,17 @@ def process_events(events, versions, build, proc_bound=None):
         result.cut = before_start or result.cut_uncertain
         if result.processed:
             ok = [len(c) for c in result.candidates]
-            prefixes = list(result.full_prefixes)
+            prefixes = result.full_prefixes
             if sum(ok) > CANDIDATES_MAX:
-                if ok[0] == 0 or ok[1] == 0:
-                    engine = 0 if ok[0] else 1
-                    overflow = result.candidates[engine][CANDIDATES_MAX]
-                    prefixes[engine] = overflow["seed"]
-                    result.cand_full = True
-                    result.entered = CANDIDATES_MAX
-                else:
-                    result.cand_full_uncertain = True
-                    result.cand_full = True
-                    result.entered = CANDIDATES_MAX
+                # Encoder lanes interleave seed hits, so which candidate finds
+                # the buffer full is timing and the trailer gives the prefixes.
+                # Arrival in seed order gives each engine its largest prefix.
+                result.cand_full = True
+                result.entered = CANDIDATES_MAX
+                result.prefix_limit = tuple(
+                    in_order_prefix(result.candidates[engine], prefixes[engine])
+                    for engine in (0, 1))
+                prefixes = result.prefix_limit
             else:
                 result.entered = sum(ok)
             result.prefixes = tuple(prefixes)
@@ -596,9 +606,10 @@ def egress_under_stall(results, stall, ready_after=True):
     An event whose emission ends before the stall can end has found every
     earlier row still in use, so its header and trailer rows and its tracks
     follow from the row rules alone. An event that can only arrive after the
-    stalled rows have drained finds the buffer empty. Events in between, and
-    every stalled event behind one whose track count the model cannot tell,
-    are left to their trailers."""
+    stalled rows have drained finds the buffer empty, and where the trailer
+    decides its tracks it is only marked as having room. Events in between,
+    and every stalled event behind one whose track count the model cannot
+    tell, are left to their trailers."""
     live = [r for r in results if not r.stalled]
     if not live:
         return
@@ -622,3 +633,5 @@ def egress_under_stall(results, stall, ready_after=True):
         elif ready_after and result.event.first_header > empty_by:
             if result.certain:
                 result.egress = ("written", len(result.tracks))
+            else:
+                result.room = True

@@ -174,7 +174,7 @@ def expected_counters(model):
     tell them."""
     results = [r for r in model["results"] if not r.stalled]
     stats = model["ingest"]
-    certain = all(r.certain for r in results)
+    cuts_known = not any(r.cut_uncertain for r in results)
     counters = {
         "TOT_EVENTS": len(results),
         "TOT_MALFORMED": sum(1 for r in results if r.event.malformed),
@@ -186,14 +186,16 @@ def expected_counters(model):
     # event dropped whole counts as dropped only.
     lost = [False] * len(results)
     out_full = [False] * len(results)
-    if results and all(r.egress is not None for r in results):
-        lost = [r.egress[0] == "dropped" or r.egress[1] < len(r.tracks) for r in results]
-        out_full = [r.egress[0] == "written" and r.egress[1] < len(r.tracks)
-                    for r in results]
-        counters["TOT_DROPPED"] = sum(1 for r in results if r.egress[0] == "dropped")
-    if certain:
+    if results and all(r.egress is not None or r.room for r in results):
+        lost = [r.egress is not None and (r.egress[0] == "dropped"
+                                          or r.egress[1] < len(r.tracks)) for r in results]
+        out_full = [r.egress is not None and r.egress[0] == "written"
+                    and r.egress[1] < len(r.tracks) for r in results]
+        counters["TOT_DROPPED"] = sum(1 for r in results
+                                      if r.egress is not None and r.egress[0] == "dropped")
+    if cuts_known:
         counters["TOT_CUT"] = sum(1 for r in results if r.cut)
-    no_cut = certain and not any(r.cut for r in results)
+    no_cut = cuts_known and not any(r.cut for r in results)
     if no_cut:
         counters["TOT_TRUNCATED"] = sum(
             1 for r, full in zip(results, out_full)
@@ -211,7 +213,7 @@ def expected_counters(model):
             counters.pop(name, None)
 
     last = results[-1] if results else None
-    if last is not None and last.certain and last.processed:
+    if last is not None and not last.cut_uncertain and last.processed:
         event = last.event
         for layer in range(6):
             counters[f"EV_HITS{layer + 1}"] = len(event.hits[layer])
@@ -221,9 +223,11 @@ def expected_counters(model):
             counters[f"EV_HALTS_{suffix}"] = st["halts"]
             counters[f"EV_NOROAD_{suffix}"] = st["noroad"]
         counters["EV_CANDS"] = last.entered
-        counters["EV_PREFIX"] = last.prefixes[0] | last.prefixes[1] << 8
+        if last.certain:
+            counters["EV_PREFIX"] = last.prefixes[0] | last.prefixes[1] << 8
         if not lost[-1]:
-            counters["EV_TRACKS"] = len(last.tracks)
+            if last.certain:
+                counters["EV_TRACKS"] = len(last.tracks)
             counters["EV_INFO"] = (event.tag | last.version << 8 | int(event.malformed) << 16
                                    | int(last.cut) << 17 | int(last.cand_full) << 18
                                    | int(any(event.truncated)) << 20)
