@@ -288,11 +288,12 @@ class CheckMode(unittest.TestCase):
                                             lst_core.BUILD_DEFAULT)
         return out, model
 
-    def write_observed(self, out, words, model):
+    def write_observed(self, out, words, model, snapshot=None):
         with open(os.path.join(out, "observed.txt"), "w") as f:
             for word in words:
                 f.write(f"{word:016X}\n")
         counters = lst_model.expected_counters(model)
+        counters.update(snapshot or {})
         counters.setdefault("TOT_DROPPED", 0)
         counters.setdefault("TOT_LOOP_A", 1)
         counters.setdefault("TOT_LOOP_B", 1)
@@ -351,6 +352,105 @@ class CheckMode(unittest.TestCase):
         self.write_observed(out, bad, model)
         code, _ = self.run_check("cut", out)
         self.assertEqual(code, 1)
+
+    def full_buffer_words(self, model, target, prefixes, cand_full=True, entered=None):
+        words = []
+        for result in model["results"]:
+            if result is target:
+                words += result.words(prefixes=prefixes, cand_full=cand_full,
+                                      entered=lst_core.CANDIDATES_MAX if entered is None
+                                      else entered)
+            else:
+                words += result.words()
+        return words
+
+    def test_full_buffer_model(self):
+        _, model = self.gen("all_roads")
+        first, second = model["results"]
+        self.assertTrue(first.certain)
+        self.assertFalse(first.cand_full)
+        self.assertFalse(second.certain)
+        self.assertTrue(second.cand_full)
+        self.assertEqual((second.prefix_limit, second.entered), ((1, 0), 128))
+        counters = lst_model.expected_counters(model)
+        self.assertNotIn("EV_PREFIX", counters)
+        self.assertEqual(counters["EV_CANDS"], 128)
+        self.assertEqual(counters["TOT_TRUNCATED"], 1)
+
+    def test_full_buffer_prefix_below_in_order(self):
+        out, model = self.gen("all_roads")
+        second = model["results"][1]
+        # every candidate of seed hit 0 found the buffer full after 128 had
+        # entered from both seed hits
+        for prefixes, tracks in (((0, 0), 0), ((1, 0), 128)):
+            words = self.full_buffer_words(model, second, prefixes)
+            self.write_observed(out, words, model,
+                                {"EV_PREFIX": prefixes[0], "EV_TRACKS": tracks})
+            code, text = self.run_check("all_roads", out)
+            self.assertEqual(code, 0, text)
+
+        # the snapshot must hold the trailer's prefix
+        words = self.full_buffer_words(model, second, (0, 0))
+        self.write_observed(out, words, model, {"EV_PREFIX": 1, "EV_TRACKS": 0})
+        code, text = self.run_check("all_roads", out)
+        self.assertEqual(code, 1)
+        self.assertIn("counter EV_PREFIX", text)
+
+    def test_full_buffer_prefix_above_in_order(self):
+        out, model = self.gen("layer_129")
+        first = model["results"][0]
+        self.assertEqual((first.prefix_limit, first.full_prefixes), ((2, 0), (4, 0)))
+        words = self.full_buffer_words(model, first, (2, 0))
+        self.write_observed(out, words, model)
+        code, text = self.run_check("layer_129", out)
+        self.assertEqual(code, 0, text)
+
+        words = self.full_buffer_words(model, first, (3, 0))
+        self.write_observed(out, words, model)
+        code, text = self.run_check("layer_129", out)
+        self.assertEqual(code, 1)
+        self.assertIn("above the in-order prefixes", text)
+
+    def test_full_buffer_wrong_words(self):
+        out, model = self.gen("all_roads")
+        second = model["results"][1]
+        start = len(model["results"][0].words())
+        snapshot = {"EV_PREFIX": 0, "EV_TRACKS": 0}
+
+        # tracks of seed hit 0 under a trailer that gives prefix 0
+        shown = second.words(prefixes=(1, 0), cand_full=True, entered=128)
+        trailer = lst_core.trailer_out(second.event, 128, (0, 0), False, True, False, 128)
+        self.write_observed(out, self.full_buffer_words(model, second, (0, 0))[:start]
+                            + shown[:-1] + [trailer], model, dict(snapshot, EV_TRACKS=128))
+        code, text = self.run_check("all_roads", out)
+        self.assertEqual(code, 1)
+        self.assertIn("event 2: output words differ", text)
+        self.assertNotIn("counter", text)
+
+        # the flag is the model's, whatever the prefixes
+        words = self.full_buffer_words(model, second, (0, 0), cand_full=False)
+        self.write_observed(out, words, model, snapshot)
+        code, text = self.run_check("all_roads", out)
+        self.assertEqual(code, 1)
+        self.assertIn("event 2: output words differ", text)
+
+        # fewer candidates entered than the buffer holds
+        words = self.full_buffer_words(model, second, (0, 0), entered=127)
+        self.write_observed(out, words, model, snapshot)
+        code, text = self.run_check("all_roads", out)
+        self.assertEqual(code, 1)
+        self.assertIn("candidate buffer full with 127 entered", text)
+
+        # one track word wrong under the trailer's prefixes
+        out, model = self.gen("layer_129")
+        first = model["results"][0]
+        words = self.full_buffer_words(model, first, (1, 0))
+        self.assertGreater(len(words), 6)
+        words[4] ^= 1 << 20
+        self.write_observed(out, words, model)
+        code, text = self.run_check("layer_129", out)
+        self.assertEqual(code, 1)
+        self.assertIn("event 1: output words differ", text)
 
     def test_output_buffer_full(self):
         out, model = self.gen("egress_full")
