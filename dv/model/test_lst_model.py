@@ -377,6 +377,18 @@ class CheckMode(unittest.TestCase):
         self.assertEqual(counters["EV_CANDS"], 128)
         self.assertEqual(counters["TOT_TRUNCATED"], 1)
 
+    def test_full_buffer_after_a_stall(self):
+        _, model = self.gen("all_roads")
+        first, second = model["results"]
+        second.event.first_header = first.emit_hi + 3 * lst_core.OUTPUT_ROWS + 1000
+        lst_core.egress_under_stall(model["results"], 216)
+        self.assertIsNone(second.egress)
+        self.assertTrue(second.room)
+        self.assertNotIn("TOT_DROPPED", lst_model.expected_counters(model))
+        first.egress = ("written", 128)
+        counters = lst_model.expected_counters(model)
+        self.assertEqual((counters["TOT_DROPPED"], counters["TOT_TRUNCATED"]), (0, 1))
+
     def test_full_buffer_prefix_below_in_order(self):
         out, model = self.gen("all_roads")
         second = model["results"][1]
