@@ -25,6 +25,8 @@ back/lst_fit_resid.sv
 back/lst_fit_update.sv
 back/lst_fit_chi.sv
 back/lst_fit.sv
+back/lst_dedup_buffer.sv
+back/lst_dedup_survive.sv
 back/lst_dedup.sv
 back/lst_egress.sv
 csr/lst_csr.sv

@@ -1,4 +1,4 @@
-// Event candidate buffer, output ordering and duplicate removal.
+// Event candidate buffers, seed-order emission and duplicate removal.
 module lst_dedup
   import lst_pkg::*;
 #(
@@ -26,10 +26,9 @@ module lst_dedup
   localparam int unsigned N = CFG.cand_count;
   localparam int unsigned IW = $clog2(N);
   localparam int unsigned CW = $clog2(N + 1);
-  localparam int unsigned RAM_W = 64;
-  localparam int unsigned PAY_W = ROAD_W + 3 * BIN_W + $bits(lst_par_t);
-  localparam int unsigned RAMS = (PAY_W + RAM_W - 1) / RAM_W;
-  localparam int unsigned GROUP = 16;  // popcount group of the rank pipeline
+  localparam int unsigned BUFS = DEDUP_BUFFERS;
+  localparam int unsigned BW = $clog2(BUFS);
+  localparam int unsigned GROUP = 16;  // popcount group of the order pipeline
   localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
   localparam int unsigned GW = $clog2(GROUP + 1);
 
@@ -50,7 +49,7 @@ module lst_dedup
     EM_TAIL
   } em_state_e;
 
-  // Fields compared in one cycle, kept in flops
+  // Fields compared across the buffer, kept in flops
   typedef struct packed {
     logic                 engine;
     cnt_t                 seed;
@@ -67,6 +66,13 @@ module lst_dedup
     bin_t              kc;
     lst_par_t          par;
   } payload_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+  localparam int unsigned PAY_W = $bits(payload_t);
+
+  function automatic logic [BW-1:0] next_buffer(input logic [BW-1:0] b);
+    return (b == BW'(BUFS - 1)) ? '0 : b + 1'b1;
+  endfunction
 
   // INPUT REGISTER
   logic  in_q_valid;
@@ -105,28 +111,39 @@ module lst_dedup
   );
 
   // BUFFER STATE
-  buf_state_e                 buf_state     [2];
-  logic       [CW-1:0]        count_a       [2];
-  logic       [CW-1:0]        count_b       [2];
-  logic       [   1:0]        ends          [2];
-  logic                       trunc         [2];
-  logic       [   1:0]        trunc_seen    [2];
-  cnt_t       [   1:0]        trunc_prefix  [2];
-  lst_mark_t                  mark          [2];
-  logic       [   2:0]        dup_n         [2];
-  ver_t                       dup_version   [2];
-  logic       [   1:0]        latch_pending;
-  logic                       col_sel;
-  logic                       em_sel;
+  buf_state_e                               buf_state     [BUFS];
+  logic       [  CW-1:0]                    count_a       [BUFS];
+  logic       [  CW-1:0]                    count_b       [BUFS];
+  logic       [     1:0]                    ends          [BUFS];
+  logic                                     trunc         [BUFS];
+  logic       [     1:0]                    trunc_seen    [BUFS];
+  cnt_t       [     1:0]                    trunc_prefix  [BUFS];
+  lst_mark_t                                mark          [BUFS];
+  logic       [     2:0]                    dup_n         [BUFS];
+  ver_t                                     dup_version   [BUFS];
+  logic       [BUFS-1:0]                    latch_pending;
+  logic       [  BW-1:0]                    col_sel;
+  logic       [  BW-1:0]                    em_sel;
 
-  // Entry flops of both buffers, and the view of the emitting one
-  entry_t     [   1:0][N-1:0] entry;
-  logic       [   1:0][N-1:0] valid;
-  entry_t     [ N-1:0]        em_entry;
-  logic       [ N-1:0]        em_valid;
+  // Views of every buffer, and of the collecting and the emitting one
+  logic       [BUFS-1:0][    N-1:0]         valid;
+  entry_t     [BUFS-1:0][    N-1:0]         entry;
+  logic       [BUFS-1:0][    N-1:0][IW-1:0] rank;
+  logic       [BUFS-1:0][    N-1:0][IW-1:0] pos;
+  logic       [BUFS-1:0][PAY_W-1:0]         rd_payload;
+  logic       [   N-1:0]                    col_valid;
+  entry_t     [   N-1:0]                    col_entry;
+  logic       [   N-1:0]                    em_valid;
+  entry_t     [   N-1:0]                    em_entry;
+  logic       [   N-1:0][   IW-1:0]         em_rank;
+  logic       [   N-1:0][   IW-1:0]         em_pos;
 
-  assign em_entry = entry[em_sel];
-  assign em_valid = valid[em_sel];
+  assign col_valid = valid[col_sel];
+  assign col_entry = entry[col_sel];
+  assign em_valid  = valid[em_sel];
+  assign em_entry  = entry[em_sel];
+  assign em_rank   = rank[em_sel];
+  assign em_pos    = pos[em_sel];
 
   // COLLECTION
   logic              col_start;
@@ -141,6 +158,7 @@ module lst_dedup
   entry_t            in_entry;
   payload_t          in_payload;
   cnt_t              end_prefix;
+  logic              drop_lowest;
 
   assign in_engine = in_q.cand.engine;
   assign in_seed = in_q.cand.seed_idx;
@@ -154,6 +172,9 @@ module lst_dedup
   assign end_prefix = (trunc_seen[col_sel][in_engine]
       && (trunc_prefix[col_sel][in_engine] < in_q.mark.prefix[in_engine])) ?
       trunc_prefix[col_sel][in_engine] : in_q.mark.prefix[in_engine];
+  // Seed hits arrive out of order, so the prefix ends at the lowest dropped one
+  assign drop_lowest = !trunc_seen[col_sel][in_engine]
+      || (in_seed < trunc_prefix[col_sel][in_engine]);
 
   assign in_entry.engine = in_engine;
   assign in_entry.seed = in_seed;
@@ -167,24 +188,109 @@ module lst_dedup
   assign in_payload.kc = in_q.cand.kc;
   assign in_payload.par = in_q.cand.par;
 
+  // ORDER OF AN ARRIVAL
+  // Output order is engine, then seed index, then arrival. Rank is
+  // chi-square, then output order. Stage 1 compares the arrival with every
+  // stored entry, stage 2 counts the entries before it in groups, and the
+  // buffer adds the sum in stage 3. A buffer is full one cycle after its
+  // last store at the earliest and the header takes one more, so the order
+  // is settled before the first step reads it.
+  logic [     N-1:0]         pos_ahead;
+  logic [     N-1:0]         rank_ahead;
+  logic                      pc1_valid;
+  logic [    BW-1:0]         pc1_buf;
+  logic [    IW-1:0]         pc1_slot;
+  logic [     N-1:0]         pc1_seen;
+  logic [     N-1:0]         pc1_pos;
+  logic [     N-1:0]         pc1_rank;
+  logic                      pc2_valid;
+  logic [    BW-1:0]         pc2_buf;
+  logic [    IW-1:0]         pc2_slot;
+  logic [GROUPS-1:0][GW-1:0] pos_part;
+  logic [GROUPS-1:0][GW-1:0] rank_part;
+  logic [GROUPS-1:0][GW-1:0] pc2_pos_part;
+  logic [GROUPS-1:0][GW-1:0] pc2_rank_part;
+  logic [    CW-1:0]         pos_total;
+  logic [    CW-1:0]         rank_total;
+  logic [  BUFS-1:0]         settling;
+
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      pos_ahead[j] = col_valid[j] && ((!col_entry[j].engine && in_engine)
+          || ((col_entry[j].engine == in_engine) && (col_entry[j].seed <= in_seed)));
+      rank_ahead[j] = col_valid[j] && ((col_entry[j].chi2 < in_q.cand.chi2)
+          || ((col_entry[j].chi2 == in_q.cand.chi2) && pos_ahead[j]));
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      pos_part[g]  = '0;
+      rank_part[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        if (g * GROUP + i < N) begin
+          pos_part[g]  = pos_part[g] + GW'(pc1_pos[g*GROUP+i]);
+          rank_part[g] = rank_part[g] + GW'(pc1_rank[g*GROUP+i]);
+        end
+      end
+    end
+    pos_total  = '0;
+    rank_total = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      pos_total  = pos_total + CW'(pc2_pos_part[g]);
+      rank_total = rank_total + CW'(pc2_rank_part[g]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pc1_valid <= 1'b0;
+      pc2_valid <= 1'b0;
+    end else begin
+      pc1_valid <= store;
+      pc2_valid <= pc1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pc1_buf       <= col_sel;
+    pc1_slot      <= store_slot;
+    pc1_seen      <= col_valid;
+    pc1_pos       <= pos_ahead;
+    pc1_rank      <= rank_ahead;
+    pc2_buf       <= pc1_buf;
+    pc2_slot      <= pc1_slot;
+    pc2_pos_part  <= pos_part;
+    pc2_rank_part <= rank_part;
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUFS; b++) begin
+      settling[b] = (pc1_valid && (pc1_buf == BW'(b))) || (pc2_valid && (pc2_buf == BW'(b)));
+    end
+  end
+
   // EMISSION CONTROL
   em_state_e          em_state;
   logic      [CW-1:0] em_count;
   logic      [CW-1:0] step;
   logic      [ N-1:0] eligible;
   logic      [ N-1:0] kept;
-  logic               rank_busy;
   logic               survive_busy;
-  logic               out_busy;
   logic               em_head;
   logic               em_tail;
+  logic               em_begin;
+  logic               em_out;
   cnt_t      [   1:0] em_prefix;
   lst_mark_t          em_mark;
+  logic               o1_valid;
 
-  assign em_count  = count_a[em_sel] + count_b[em_sel];
-  assign em_head   = (em_state == EM_HEAD);
-  assign em_tail   = (em_state == EM_TAIL);
+  assign em_count = count_a[em_sel] + count_b[em_sel];
+  assign em_head = (em_state == EM_HEAD);
+  assign em_tail = (em_state == EM_TAIL);
+  assign em_out = (em_state == EM_OUT);
   assign em_prefix = mark[em_sel].prefix;
+  assign em_begin = (em_state == EM_IDLE) && (buf_state[em_sel] == BUF_FULL);
 
   always_comb begin
     em_mark                  = mark[em_sel];
@@ -200,7 +306,7 @@ module lst_dedup
     end else begin
       unique case (em_state)
         EM_IDLE: begin
-          if (buf_state[em_sel] == BUF_FULL && !rank_busy) em_state <= EM_HEAD;
+          if (em_begin) em_state <= EM_HEAD;
         end
         EM_HEAD: begin
           step <= '0;
@@ -221,7 +327,7 @@ module lst_dedup
           if (step == em_count - 1'b1) em_state <= EM_FLUSH;
         end
         EM_FLUSH: begin
-          if (!out_busy) em_state <= EM_TAIL;
+          if (!o1_valid) em_state <= EM_TAIL;
         end
         EM_TAIL: begin
           em_state <= EM_IDLE;
@@ -232,8 +338,10 @@ module lst_dedup
   end
 
   // PREFIX FILTER
-  always_ff @(posedge clk) begin
-    if (em_head) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible <= '0;
+    end else if (em_head) begin
       for (int j = 0; j < N; j++) begin
         eligible[j] <= em_valid[j] && (em_entry[j].seed < em_prefix[em_entry[j].engine]);
       end
@@ -243,7 +351,7 @@ module lst_dedup
   // BUFFER BOOKKEEPING
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < BUFS; b++) begin
         buf_state[b]    <= BUF_FREE;
         count_a[b]      <= '0;
         count_b[b]      <= '0;
@@ -255,10 +363,9 @@ module lst_dedup
         dup_n[b]        <= '0;
         dup_version[b]  <= '0;
       end
-      valid         <= '0;
       latch_pending <= '0;
-      col_sel       <= 1'b0;
-      em_sel        <= 1'b0;
+      col_sel       <= '0;
+      em_sel        <= '0;
     end else begin
       latch_pending <= '0;
 
@@ -275,17 +382,10 @@ module lst_dedup
         latch_pending[col_sel] <= 1'b1;
       end
 
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < BUFS; b++) begin
         if (latch_pending[b]) begin
           dup_n[b]       <= tab.dup_n;
           dup_version[b] <= tab_version;
-        end
-      end
-
-      for (int b = 0; b < 2; b++) begin
-        for (int j = 0; j < N; j++) begin
-          if (col_start && (col_sel == 1'(b))) valid[b][j] <= 1'b0;
-          if (store && (col_sel == 1'(b)) && (store_slot == IW'(j))) valid[b][j] <= 1'b1;
         end
       end
 
@@ -294,12 +394,11 @@ module lst_dedup
         else count_a[col_sel] <= count_a[col_sel] + 1'b1;
       end
 
-      // No room: the engine's prefix ends at this seed hit. Seed order makes
-      // the first drop of an engine its lowest.
+      // No room: the engine's prefix ends at this seed hit
       if (col_cand && !room) begin
         trunc[col_sel] <= 1'b1;
         trunc_seen[col_sel][in_engine] <= 1'b1;
-        if (!trunc_seen[col_sel][in_engine]) trunc_prefix[col_sel][in_engine] <= in_seed;
+        if (drop_lowest) trunc_prefix[col_sel][in_engine] <= in_seed;
       end
 
       if (col_end) begin
@@ -314,259 +413,142 @@ module lst_dedup
             || in_q.mark.flags.cand_trunc;
         if (other_end) begin
           buf_state[col_sel] <= BUF_FULL;
-          col_sel            <= !col_sel;
+          col_sel            <= next_buffer(col_sel);
         end
       end
 
-      if (em_state == EM_IDLE && buf_state[em_sel] == BUF_FULL && !rank_busy) begin
-        buf_state[em_sel] <= BUF_EMIT;
-      end
+      if (em_begin) buf_state[em_sel] <= BUF_EMIT;
       if (em_tail) begin
         buf_state[em_sel] <= BUF_FREE;
-        em_sel            <= !em_sel;
+        em_sel            <= next_buffer(em_sel);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      for (int j = 0; j < N; j++) begin
-        if (store && (col_sel == 1'(b)) && (store_slot == IW'(j))) entry[b][j] <= in_entry;
-      end
-    end
+  // EVENT BUFFERS
+  logic              rd_en;
+  logic     [IW-1:0] rd_slot;
+  payload_t          o2_payload;
+
+  for (genvar b = 0; b < BUFS; b++) begin : g_buf
+    lst_dedup_buffer #(
+        .CFG    (CFG),
+        .ENTRY_W(ENTRY_W),
+        .PAY_W  (PAY_W),
+        .RANKED (CFG.dedup_en)
+    ) u_buffer (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (col_start && (col_sel == BW'(b))),
+        .store        (store && (col_sel == BW'(b))),
+        .store_slot   (store_slot),
+        .store_entry  (in_entry),
+        .store_payload(in_payload),
+        .bump_valid   (pc1_valid && (pc1_buf == BW'(b))),
+        .rank_bump    (pc1_seen & ~pc1_rank),
+        .pos_bump     (pc1_seen & ~pc1_pos),
+        .settle_valid (pc2_valid && (pc2_buf == BW'(b))),
+        .settle_slot  (pc2_slot),
+        .rank_before  (IW'(rank_total)),
+        .pos_before   (IW'(pos_total)),
+        .rd_en        (rd_en && (em_sel == BW'(b))),
+        .rd_slot      (rd_slot),
+        .rd_payload   (rd_payload[b]),
+        .valid        (valid[b]),
+        .entry        (entry[b]),
+        .rank         (rank[b]),
+        .pos          (pos[b])
+    );
   end
 
-  // PAYLOAD RAMS
-  // The collecting buffer writes and the emitting one reads, never the same.
-  logic [IW-1:0]                 rd_slot;
-  logic                          rd_en;
-  logic [   1:0][RAMS*RAM_W-1:0] ram_rdata;
+  assign o2_payload = payload_t'(rd_payload[em_sel]);
 
-  for (genvar b = 0; b < 2; b++) begin : g_buf
-    logic          ram_we;
-    logic          ram_re;
-    logic [IW-1:0] ram_addr;
-
-    assign ram_we   = store && (col_sel == 1'(b));
-    assign ram_re   = rd_en && (em_sel == 1'(b));
-    assign ram_addr = ram_we ? store_slot : rd_slot;
-
-    for (genvar r = 0; r < RAMS; r++) begin : g_ram
-      lst_ram_sp #(
-          .WIDTH(RAM_W),
-          .DEPTH(N)
-      ) u_ram (
-          .clk  (clk),
-          .en   (ram_we || ram_re),
-          .we   (ram_we),
-          .addr (ram_addr),
-          .wdata(RAM_W'((RAMS * RAM_W)'(in_payload) >> (RAM_W * r))),
-          .rdata(ram_rdata[b][RAM_W*r+:RAM_W])
-      );
-    end
-
-`ifndef SYNTHESIS
-    a_one_role :
-    assert property (@(posedge clk) disable iff (!rst_n) !(ram_we && ram_re));
-`endif
-  end
-
-  // RANK AND SURVIVAL
+  // SURVIVAL
   if (CFG.dedup_en) begin : g_dedup
-    // Each entry keeps its rank among the stored candidates, lower chi-square
-    // first and output order on a tie. An arrival counts the entries ranked
-    // before it over two pipelined cycles and bumps every entry ranked after.
-    logic   [       1:0][ N-1:0][IW-1:0] rank;
-    logic   [     N-1:0][IW-1:0]         em_rank;
-    entry_t [     N-1:0]                 col_entry;
-    logic   [     N-1:0]                 col_valid;
-    logic   [     N-1:0]                 ahead;
-    logic                                pc1_valid;
-    logic                                pc1_buf;
-    logic   [    IW-1:0]                 pc1_slot;
-    logic   [     N-1:0]                 pc1_vec;
-    logic                                pc2_valid;
-    logic                                pc2_buf;
-    logic   [    IW-1:0]                 pc2_slot;
-    logic   [GROUPS-1:0][GW-1:0]         pc2_part;
-    logic   [GROUPS-1:0][GW-1:0]         part;
-    logic   [    CW-1:0]                 pc_total;
-
-    assign col_entry = entry[col_sel];
-    assign col_valid = valid[col_sel];
+    logic    [N-1:0][LAYERS-1:0] em_mask;
+    hit_id_t [N-1:0][LAYERS-1:0] em_id;
 
     always_comb begin
       for (int j = 0; j < N; j++) begin
-        // a tie ranks an A arrival before every stored B entry
-        ahead[j] = col_valid[j] && ((col_entry[j].chi2 < in_q.cand.chi2)
-            || ((col_entry[j].chi2 == in_q.cand.chi2) && !(!in_engine && col_entry[j].engine)));
+        em_mask[j] = em_entry[j].mask;
+        em_id[j]   = em_entry[j].id;
       end
     end
 
-    always_comb begin
-      for (int g = 0; g < GROUPS; g++) begin
-        part[g] = '0;
-        for (int i = 0; i < GROUP; i++) begin
-          if (g * GROUP + i < N) part[g] = part[g] + GW'(pc1_vec[g*GROUP+i]);
-        end
-      end
-      pc_total = '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        pc_total = pc_total + CW'(pc2_part[g]);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pc1_valid <= 1'b0;
-        pc2_valid <= 1'b0;
-      end else begin
-        pc1_valid <= store;
-        pc2_valid <= pc1_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      pc1_buf  <= col_sel;
-      pc1_slot <= store_slot;
-      pc1_vec  <= ahead;
-      pc2_buf  <= pc1_buf;
-      pc2_slot <= pc1_slot;
-      pc2_part <= part;
-
-      for (int b = 0; b < 2; b++) begin
-        for (int j = 0; j < N; j++) begin
-          if (store && (col_sel == 1'(b)) && (store_slot == IW'(j))) begin
-            rank[b][j] <= '0;
-          end else begin
-            rank[b][j] <= rank[b][j]
-                + IW'(store && (col_sel == 1'(b)) && valid[b][j] && !ahead[j])
-                + ((pc2_valid && (pc2_buf == 1'(b)) && (pc2_slot == IW'(j))) ? IW'(pc_total) : '0);
-          end
-        end
-      end
-    end
-
-    assign em_rank   = rank[em_sel];
-
-    assign rank_busy = (pc1_valid && (pc1_buf == em_sel)) || (pc2_valid && (pc2_buf == em_sel));
-
-    // SURVIVAL IN RANK ORDER
-    // Stage 1 finds the entry of rank step, stage 2 marks the kept entries
-    // sharing at least N hits with it, stage 3 keeps it if none is marked.
-    logic                 sv1_valid;
-    logic    [     N-1:0] sv1_sel;
-    logic                 sv1_elig;
-    logic    [LAYERS-1:0] sv1_mask;
-    hit_id_t [LAYERS-1:0] sv1_id;
-    logic                 sv2_valid;
-    logic    [     N-1:0] sv2_sel;
-    logic                 sv2_elig;
-    logic    [     N-1:0] sv2_dup;
-    logic    [     N-1:0] match;
-    logic    [LAYERS-1:0] match_mask;
-    hit_id_t [LAYERS-1:0] match_id;
-    logic    [     N-1:0] dup;
-    logic    [       2:0] threshold;
-
-    assign threshold = dup_n[em_sel];
-
-    always_comb begin
-      match_mask = '0;
-      match_id   = '0;
-      for (int j = 0; j < N; j++) begin
-        match[j] = em_valid[j] && (em_rank[j] == IW'(step));
-        if (match[j]) begin
-          match_mask = match_mask | em_entry[j].mask;
-          match_id   = match_id | em_entry[j].id;
-        end
-      end
-    end
-
-    always_comb begin
-      for (int j = 0; j < N; j++) begin
-        logic [2:0] shared;
-        shared = '0;
-        for (int l = 0; l < LAYERS; l++) begin
-          shared = shared
-              + 3'(em_entry[j].mask[l] && sv1_mask[l] && (em_entry[j].id[l] == sv1_id[l]));
-        end
-        dup[j] = (threshold != '0) && (shared >= threshold);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sv1_valid <= 1'b0;
-        sv2_valid <= 1'b0;
-      end else begin
-        sv1_valid <= (em_state == EM_RANK);
-        sv2_valid <= sv1_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      sv1_sel  <= match;
-      sv1_elig <= |(match & eligible);
-      sv1_mask <= match_mask;
-      sv1_id   <= match_id;
-      sv2_sel  <= sv1_sel;
-      sv2_elig <= sv1_elig;
-      sv2_dup  <= dup;
-
-      if (em_head) begin
-        kept <= '0;
-      end else if (sv2_valid && sv2_elig && !(|(sv2_dup & kept))) begin
-        kept <= kept | sv2_sel;
-      end
-    end
-
-    assign survive_busy = sv1_valid || sv2_valid;
-
-`ifndef SYNTHESIS
-    a_rank_unique :
-    assert property (@(posedge clk) disable iff (!rst_n) em_state == EM_RANK |-> $onehot(match));
-`endif
+    lst_dedup_survive #(
+        .CFG(CFG)
+    ) u_survive (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (em_head),
+        .step_valid(em_state == EM_RANK),
+        .step      (IW'(step)),
+        .valid     (em_valid),
+        .eligible  (eligible),
+        .rank      (em_rank),
+        .mask      (em_mask),
+        .id        (em_id),
+        .threshold (dup_n[em_sel]),
+        .kept      (kept),
+        .busy      (survive_busy)
+    );
   end else begin : g_keep_all
-    logic unused_dup;  // no removal in this build, the threshold is not read
+    // No removal in this build, so thresholds and ranks are not read
+    logic [BUFS-1:0] unused_dup;
+    logic            unused_rank;
 
-    assign unused_dup = ^{dup_n[0], dup_n[1]};
-    assign rank_busy    = 1'b0;
+    for (genvar b = 0; b < BUFS; b++) begin : g_unused
+      assign unused_dup[b] = ^dup_n[b];
+    end
+
+    assign unused_rank  = ^{em_rank, rank_total};
     assign survive_busy = 1'b0;
-
-    assign kept = eligible;
+    assign kept         = eligible;
   end
 
   // OUTPUT ORDER
-  // A from the bottom up, then B from the top down.
-  logic              o1_valid;
-  logic              o1_kept;
-  logic              o1_sel;
-  entry_t            o1_entry;
-  payload_t          o1_payload;
-  logic     [IW-1:0] out_slot;
-
-  assign rd_en = (em_state == EM_OUT);
-  assign out_slot = (step < count_a[em_sel]) ? IW'(step) :
-      IW'(CW'(N - 1) - (step - count_a[em_sel]));
-  assign rd_slot = out_slot;
+  // Stage 1 finds the entry at output position step, stage 2 reads its
+  // payload and fields, stage 3 registers the item.
+  logic           o1_kept_read;
+  logic   [N-1:0] o1_hit;
+  logic           o2_valid;
+  logic           o2_kept;
+  entry_t         o2_entry;
+  entry_t         o1_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       o1_valid <= 1'b0;
+      o2_valid <= 1'b0;
     end else begin
-      o1_valid <= rd_en;
+      o1_valid <= em_out;
+      o2_valid <= o1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    o1_kept  <= kept[out_slot];
-    o1_entry <= em_entry[out_slot];
-    o1_sel   <= em_sel;
+    for (int j = 0; j < N; j++) o1_hit[j] <= em_valid[j] && (em_pos[j] == IW'(step));
   end
 
-  assign o1_payload = payload_t'(ram_rdata[o1_sel][PAY_W-1:0]);
-  assign out_busy   = o1_valid;
+  always_comb begin
+    rd_slot      = '0;
+    o1_entry     = '0;
+    o1_kept_read = 1'b0;
+    for (int j = 0; j < N; j++) begin
+      if (o1_hit[j]) begin
+        rd_slot      = rd_slot | IW'(j);
+        o1_entry     = o1_entry | em_entry[j];
+        o1_kept_read = o1_kept_read | kept[j];
+      end
+    end
+  end
+
+  assign rd_en = o1_valid;
+
+  always_ff @(posedge clk) begin
+    o2_kept  <= o1_kept_read;
+    o2_entry <= o1_entry;
+  end
 
   // OUTPUT REGISTER
   item_t out_next;
@@ -574,16 +556,16 @@ module lst_dedup
   always_comb begin
     out_next               = '0;
     out_next.kind          = ITEM_CAND;
-    out_next.cand.engine   = o1_entry.engine;
-    out_next.cand.seed_idx = o1_entry.seed;
-    out_next.cand.road     = o1_payload.road;
-    out_next.cand.ka       = o1_payload.ka;
-    out_next.cand.kb       = o1_payload.kb;
-    out_next.cand.kc       = o1_payload.kc;
-    out_next.cand.par      = o1_payload.par;
-    out_next.cand.chi2     = o1_entry.chi2;
-    out_next.cand.mask     = o1_entry.mask;
-    out_next.cand.id       = o1_entry.id;
+    out_next.cand.engine   = o2_entry.engine;
+    out_next.cand.seed_idx = o2_entry.seed;
+    out_next.cand.road     = o2_payload.road;
+    out_next.cand.ka       = o2_payload.ka;
+    out_next.cand.kb       = o2_payload.kb;
+    out_next.cand.kc       = o2_payload.kc;
+    out_next.cand.par      = o2_payload.par;
+    out_next.cand.chi2     = o2_entry.chi2;
+    out_next.cand.mask     = o2_entry.mask;
+    out_next.cand.id       = o2_entry.id;
     if (em_head || em_tail) begin
       out_next      = '0;
       out_next.kind = em_head ? ITEM_START : ITEM_END;
@@ -596,7 +578,7 @@ module lst_dedup
       out_valid  <= 1'b0;
       ev_emitted <= 1'b0;
     end else begin
-      out_valid  <= em_head || em_tail || (o1_valid && o1_kept);
+      out_valid  <= em_head || em_tail || (o2_valid && o2_kept);
       ev_emitted <= em_tail;
     end
   end
@@ -604,10 +586,6 @@ module lst_dedup
   always_ff @(posedge clk) begin
     out <= out_next;
   end
-
-  logic unused_ram;  // pad bits of the last payload RAM
-
-  assign unused_ram = ^{ram_rdata[0][RAMS*RAM_W-1:PAY_W], ram_rdata[1][RAMS*RAM_W-1:PAY_W]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -617,10 +595,6 @@ module lst_dedup
   a_items_in_event :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_q_valid && in_q.kind != ITEM_START |-> buf_state[col_sel] == BUF_COLLECT);
-  a_seed_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    col_cand && !room && trunc_seen[col_sel][in_engine]
-    |-> in_seed >= trunc_prefix[col_sel][in_engine]);
   a_end_once :
   assert property (@(posedge clk) disable iff (!rst_n) col_end |-> !ends[col_sel][in_engine]);
   a_same_event :
@@ -635,6 +609,14 @@ module lst_dedup
   a_emitted_end :
   assert property (@(posedge clk) disable iff (!rst_n)
     ev_emitted |-> out_valid && out.kind == ITEM_END);
+  a_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_state inside {EM_RANK, EM_OUT} |-> !settling[em_sel]);
+  a_position_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) o1_valid |-> $onehot(o1_hit));
+  a_one_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (em_head || em_tail) |-> !(o2_valid && o2_kept));
 `endif
 
 endmodule

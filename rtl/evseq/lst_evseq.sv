@@ -38,6 +38,7 @@ module lst_evseq
 
   localparam int unsigned QUEUE_DEPTH = 4;  // events waiting to start
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned EMIT_W = $clog2(DEDUP_BUFFERS + 1);
 
   if (CFG.hit_count >= (1 << CNT_W)) begin : g_count_check
     $error("lst_evseq: hit_count %0d does not fit the hit counts", CFG.hit_count);
@@ -99,8 +100,8 @@ module lst_evseq
   logic                     busy_buf_d;
   logic   [            1:0] engine_open_q;  // started event not yet released, per engine
   logic   [            1:0] engine_open_d;
-  logic   [            1:0] emit_open_q;  // started events not yet emitted, 0..2
-  logic   [            1:0] emit_open_d;
+  logic   [     EMIT_W-1:0] emit_open_q;  // started events not yet emitted, one per dedup buffer
+  logic   [     EMIT_W-1:0] emit_open_d;
   ver_t                     new_version;
 
   assign new_version = tab_version + ver_t'(commit_pending);
@@ -108,10 +109,12 @@ module lst_evseq
   // START
   // Decided on the registered state alone to keep it off the header path.
   // A header that takes the head's buffer in the same cycle turns the start
-  // into the start of a cut event.
+  // into the start of a cut event. Every started event holds a dedup buffer
+  // until its trailer is emitted.
   entry_t       head;
   logic   [1:0] engine_left;
   logic         engines_free;
+  logic         dedup_free;
   logic         start;
   logic         start_live;
   logic         head_bad;
@@ -119,7 +122,8 @@ module lst_evseq
   assign head = queue_q[0];
   assign engine_left = engine_open_q & ~ev_done;
   assign engines_free = (engine_left == '0);
-  assign start = (count_q != '0) && engines_free && ((emit_open_q <= 2'd1) || ev_emitted) &&
+  assign dedup_free = (emit_open_q < EMIT_W'(DEDUP_BUFFERS)) || ev_emitted;
+  assign start = (count_q != '0) && engines_free && dedup_free &&
       (head.cut || (&owner_q[head.buf_sel].closed));
   assign start_live = start && !head.cut;
   assign head_bad = |owner_q[head.buf_sel].rec.bad;
@@ -312,7 +316,7 @@ module lst_evseq
 
     // engines and output stage
     engine_open_d = start ? 2'b11 : engine_left;
-    emit_open_d = emit_open_q - 2'((ev_emitted && (emit_open_q != '0)) ? 1 : 0) + 2'(start);
+    emit_open_d = emit_open_q - EMIT_W'(ev_emitted && (emit_open_q != '0)) + EMIT_W'(start);
 
     // versions the ingest units see for the headers of this cycle
     for (int b = 0; b < 2; b++) begin

@@ -258,6 +258,8 @@ package lst_pkg;
 
   // CANDIDATES AND MARKERS
   // Layer index 0..5 stands for layers 1..6.
+  localparam int unsigned DEDUP_BUFFERS = 3;  // events started and not yet emitted
+
   typedef struct packed {
     logic                 engine;    // 0 A, 1 B
     cnt_t                 seed_idx;

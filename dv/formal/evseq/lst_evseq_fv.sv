@@ -106,8 +106,11 @@ module lst_evseq_fv
   // ENGINE AND OUTPUT PROTOCOL
   // Each engine releases a started event once, at any time after its start.
   // The output stage finishes events in order, at any time after their start.
-  logic [1:0] engine_busy;
-  logic [1:0] emit_owed;
+  // The count is one bit wider than the buffers need, so an overrun shows.
+  localparam int unsigned OWED_W = $clog2(DEDUP_BUFFERS + 1) + 1;
+
+  logic [       1:0] engine_busy;
+  logic [OWED_W-1:0] emit_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +118,7 @@ module lst_evseq_fv
       emit_owed   <= '0;
     end else begin
       engine_busy <= (engine_busy | {2{ev_start}}) & ~ev_done;
-      emit_owed   <= emit_owed + {1'b0, ev_start} - {1'b0, ev_emitted};
+      emit_owed   <= emit_owed + OWED_W'(ev_start) - OWED_W'(ev_emitted);
     end
   end
 
@@ -134,6 +137,11 @@ module lst_evseq_fv
         assert (!(clear_valid[j] && proc_valid && (clear_buf[j] == proc_buf)));
       end
     end
+  end
+
+  // EVERY STARTED EVENT HAS A DEDUP BUFFER
+  always_comb begin
+    if (rst_n) assert (emit_owed <= OWED_W'(DEDUP_BUFFERS));
   end
 
 endmodule

@@ -1,10 +1,14 @@
 // Unit testbench of lst_dedup in the default and the minimal build.
 module tb_dedup;
   import lst_pkg::*;
+  import lst_bench_pkg::*;
 
   localparam int CAP = CFG_DEFAULT.cand_count;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 1_000_000;
   localparam int DUTS = 2;  // 0 default build, 1 without duplicate removal
+  localparam int BUFFERS = 3;  // events started and not yet emitted
+  localparam int PERIOD = 216;
+  localparam int MAX_LANES = 4;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
@@ -52,65 +56,40 @@ module tb_dedup;
 
   always #1 clk = !clk;
 
-  // CHECK COUNTERS
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
+  // TALLY AND RANDOM STREAM
+  tally_c tally = new();
+  rng_c   rng = new(32'h0bad_cafe);
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL [cycle %0d] %s", cycle, what);
-    end
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog at cycle %0d", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h0bad_cafe;
-
-  function automatic int unsigned rnd();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int rnd_range(input int low, input int high);
-    return low + int'(rnd() % (high - low + 1));
-  endfunction
+  always @(posedge clk) tally.tick(WATCHDOG);
 
   // EVENTS
   class event_c;
     lst_evctx_t ctx;
-    int         dup_n;
-    lst_cand_t  cands [2]                   [$];  // per engine, in seed order
-    cnt_t       prefix[2];
-    logic       cut   [2];
-    lst_item_t  stream[$];  // arrival order
+    int dup_n;
+    lst_cand_t cands[2][$];  // per engine, seed order
+    cnt_t prefix[2];
+    logic cut[2];
+    int lanes;  // encoder lanes that reorder seed hits, 1 keeps seed order
+    lst_item_t stream[$];  // arrival order
+    int kept;  // tracks the default build emits
+    int stored;
+    int emitted_at_start;  // events out of the default build when its first START went in
+    bit start_in = 0;
   endclass
 
+  event_c events[$];  // every released event, by index
   int tag_next = 0;
   int version_now = 0;
   int dup_now = 0;
 
-  function automatic event_c new_event(input int dup_n);
+  function automatic event_c new_event(input int dup_n, input int lanes = 3);
     event_c ev;
     ev = new();
     ev.ctx = '0;
     ev.ctx.tag = tag_t'(tag_next);
     ev.ctx.buf_sel = 1'(tag_next);
-    ev.ctx.layer_trunc = 6'(rnd() & rnd());
-    for (int l = 0; l < LAYERS; l++) ev.ctx.hits[l] = cnt_t'(rnd_range(0, 128));
+    ev.ctx.layer_trunc = 6'(rng.next() & rng.next());
+    for (int l = 0; l < LAYERS; l++) ev.ctx.hits[l] = cnt_t'(rng.range(0, 128));
     tag_next++;
     if (dup_n != dup_now) begin
       version_now++;
@@ -122,6 +101,7 @@ module tb_dedup;
     ev.prefix[1] = 8'd128;
     ev.cut[0] = 1'b0;
     ev.cut[1] = 1'b0;
+    ev.lanes = lanes;
     return ev;
   endfunction
 
@@ -130,22 +110,60 @@ module tb_dedup;
     cand          = '0;
     cand.engine   = engine;
     cand.seed_idx = cnt_t'(seed);
-    cand.road     = 7'(rnd());
-    cand.ka       = bin_t'(rnd());
-    cand.kb       = bin_t'(rnd());
-    cand.kc       = bin_t'(rnd());
-    cand.par.curv = par_t'(rnd());
-    cand.par.phi0 = par_t'(rnd());
-    cand.par.z0   = par_t'(rnd());
-    cand.par.tanl = par_t'(rnd());
+    cand.road     = 7'(rng.next());
+    cand.ka       = bin_t'(rng.next());
+    cand.kb       = bin_t'(rng.next());
+    cand.kc       = bin_t'(rng.next());
+    cand.par.curv = par_t'(rng.next());
+    cand.par.phi0 = par_t'(rng.next());
+    cand.par.z0   = par_t'(rng.next());
+    cand.par.tanl = par_t'(rng.next());
     cand.chi2     = 16'(chi2);
     cand.mask     = '1;
     for (int l = 0; l < LAYERS; l++) begin
-      cand.id[l]  = hit_id_t'(rnd());
-      cand.phi[l] = phi_t'(rnd());
-      cand.z[l]   = z_t'(rnd());
+      cand.id[l]  = hit_id_t'(rng.next());
+      cand.phi[l] = phi_t'(rng.next());
+      cand.z[l]   = z_t'(rng.next());
     end
     return cand;
+  endfunction
+
+  function automatic lst_cand_t with_ids(input lst_cand_t c, input int base);
+    lst_cand_t r = c;
+    for (int l = 0; l < LAYERS; l++) r.id[l] = hit_id_t'(base + l);
+    return r;
+  endfunction
+
+  // ARRIVAL ORDER
+  // Each lane takes whole seed hits in seed order, and the lanes' outputs
+  // merge in any order. Seed hits of different lanes interleave, while one
+  // seed hit keeps its production order.
+  function automatic void lane_order(input lst_cand_t produced[$], input int lanes,
+                                     output lst_cand_t arrived[$]);
+    lst_cand_t lane_q[MAX_LANES][$];
+    int        i;
+    int        left;
+    arrived.delete();
+    i = 0;
+    while (i < produced.size()) begin
+      int lane;
+      int seed;
+      lane = rng.range(0, lanes - 1);
+      seed = int'(produced[i].seed_idx);
+      while (i < produced.size() && int'(produced[i].seed_idx) == seed) begin
+        lane_q[lane].push_back(produced[i]);
+        i++;
+      end
+    end
+    left = produced.size();
+    while (left > 0) begin
+      int lane;
+      lane = rng.range(0, lanes - 1);
+      if (lane_q[lane].size() != 0) begin
+        arrived.push_back(lane_q[lane].pop_front());
+        left--;
+      end
+    end
   endfunction
 
   // Merge the two engine streams in a random order, each kept in its own order
@@ -153,23 +171,34 @@ module tb_dedup;
     lst_item_t start;
     lst_item_t item;
     lst_item_t fin    [2];
+    lst_cand_t arrived[2] [$];
     int        next   [2];
     int        started[2];
     start = '0;
     start.kind = ITEM_START;
     start.mark.ctx = ev.ctx;
     for (int e = 0; e < 2; e++) begin
+      lane_order(ev.cands[e], ev.lanes, arrived[e]);
       // the other engine's fields of an END marker carry noise
       fin[e] = '0;
       fin[e].kind = ITEM_END;
       fin[e].cand.engine = 1'(e);
-      fin[e].mark = lst_mark_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      fin[e].mark = lst_mark_t'({
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next()
+      });
       fin[e].mark.ctx = ev.ctx;
       fin[e].mark.prefix[e] = ev.prefix[e];
-      fin[e].mark.seeds[e] = cnt_t'(rnd());
-      fin[e].mark.halts[e] = 16'(rnd());
-      fin[e].mark.noroad[e] = cnt_t'(rnd());
-      fin[e].mark.loop_cycles[e] = 16'(rnd());
+      fin[e].mark.seeds[e] = cnt_t'(rng.next());
+      fin[e].mark.halts[e] = 16'(rng.next());
+      fin[e].mark.noroad[e] = cnt_t'(rng.next());
+      fin[e].mark.loop_cycles[e] = 16'(rng.next());
       fin[e].mark.flags = '0;
       fin[e].mark.flags.cut = ev.cut[e];
       next[e] = 0;
@@ -181,16 +210,16 @@ module tb_dedup;
       if (started[0] == 2) e = 1;
       else if (started[1] == 2) e = 0;
       else if (b_first > 0) e = 1;
-      else e = int'(rnd() % 2);
+      else e = rng.range(0, 1);
       if (b_first > 0) b_first--;
       if (started[e] == 0) begin
         start.cand.engine = 1'(e);
         ev.stream.push_back(start);
         started[e] = 1;
-      end else if (next[e] < ev.cands[e].size()) begin
+      end else if (next[e] < arrived[e].size()) begin
         item = '0;
         item.kind = ITEM_CAND;
-        item.cand = ev.cands[e][next[e]];
+        item.cand = arrived[e][next[e]];
         ev.stream.push_back(item);
         next[e]++;
       end else begin
@@ -201,10 +230,14 @@ module tb_dedup;
   endfunction
 
   // MODEL
-  // Duplicate removal written from the interface specification.
-  lst_item_t exp_q0                                                          [$];
-  lst_item_t exp_q1                                                          [$];
-  int        model_kept;  // tracks of the last modelled event, default build
+  // Storage, output order and survivor rule written from the interface
+  // specification.
+  item_checker_c out_check[DUTS];
+
+  initial begin
+    out_check[0] = new("default build", tally);
+    out_check[1] = new("minimal build", tally);
+  end
 
   function automatic int shared_hits(input lst_cand_t a, input lst_cand_t b);
     int n = 0;
@@ -227,6 +260,7 @@ module tb_dedup;
     int        n_order;
     lst_cand_t stored_by   [2] [$];
 
+    // the first CAP candidates in arrival order are stored
     dropped[0] = 0;
     dropped[1] = 0;
     foreach (ev.stream[i]) begin
@@ -249,11 +283,17 @@ module tb_dedup;
       if (dropped[e] && dropped_seed[e] < int'(prefix[e])) prefix[e] = cnt_t'(dropped_seed[e]);
     end
 
-    // output order, then the prefix filter
+    // output order: engine, seed index, arrival; then the prefix filter
     for (int e = 0; e < 2; e++) begin
+      lst_cand_t sorted[$];
       foreach (stored_by[e][i]) begin
-        order.push_back(stored_by[e][i]);
-        keep.push_back(stored_by[e][i].seed_idx < prefix[e]);
+        int at = sorted.size();
+        while (at > 0 && sorted[at-1].seed_idx > stored_by[e][i].seed_idx) at--;
+        sorted.insert(at, stored_by[e][i]);
+      end
+      foreach (sorted[i]) begin
+        order.push_back(sorted[i]);
+        keep.push_back(sorted[i].seed_idx < prefix[e]);
         done.push_back(0);
       end
     end
@@ -300,9 +340,9 @@ module tb_dedup;
     item = '0;
     item.kind = ITEM_START;
     item.mark = mark;
-    if (dut == 0) exp_q0.push_back(item);
-    else exp_q1.push_back(item);
-    if (dut == 0) model_kept = 0;
+    out_check[dut].expect_item(item);
+    if (dut == 0) ev.kept = 0;
+    ev.stored = stored;
     for (int i = 0; i < n_order; i++) begin
       if (keep[i]) begin
         item = '0;
@@ -310,140 +350,173 @@ module tb_dedup;
         item.cand = order[i];
         item.cand.phi = '0;
         item.cand.z = '0;
-        if (dut == 0) begin
-          exp_q0.push_back(item);
-          model_kept++;
-        end else begin
-          exp_q1.push_back(item);
-        end
+        out_check[dut].expect_item(item);
+        if (dut == 0) ev.kept++;
       end
     end
     item = '0;
     item.kind = ITEM_END;
     item.mark = mark;
-    if (dut == 0) exp_q0.push_back(item);
-    else exp_q1.push_back(item);
+    out_check[dut].expect_item(item);
   endfunction
 
   // DRIVER
-  int sent = 0;
-  int head_cycle = 0;
-  int emitted_at_start = 0;  // events out of the default build when the last START was sent
-  int slowest = 0;  // longest emission, header to trailer
-  int slowest_cands = 0;
-  int emitted[DUTS];
-  int gap_percent = 0;
-  bit release_pending = 1'b0;
+  // Event k may start once at most BUFFERS - 1 earlier events are still
+  // waiting for their trailer, which is the start rule of the sequencer.
+  item_source_c source = new(32'h5151_0001);
+  int           sent = 0;
+  int           emitted                                         [DUTS];
+  bit           release_pending = 1'b0;
+  int           waits = 0;  // releases that waited for a buffer
+  int           wait_longest = 0;
 
   initial begin
     for (int d = 0; d < DUTS; d++) emitted[d] = 0;
   end
 
-  task automatic run_event(input event_c ev, input int b_first);
-    make_stream(ev, b_first);
-    // event k waits until event k-2 has left both builds
-    while (emitted[0] < sent - 1 || emitted[1] < sent - 1) begin
-      @(negedge clk);
-      in_valid = 1'b0;
+  function automatic bit buffer_free();
+    for (int d = 0; d < DUTS; d++) if (emitted[d] < sent - (BUFFERS - 1)) return 0;
+    return 1;
+  endfunction
+
+  // Items go out from the release on, spread over span cycles when span is
+  // set. A stream made beforehand is kept with fresh cleared.
+  task automatic launch(input event_c ev, input int b_first = 0, input int span = 0,
+                        input bit fresh = 1'b1);
+    int since;
+    if (fresh) make_stream(ev, b_first);
+    since = tally.cycle;
+    while (!buffer_free()) @(negedge clk);
+    if (tally.cycle != since) begin
+      waits++;
+      if (tally.cycle - since > wait_longest) wait_longest = tally.cycle - since;
     end
     model_event(ev, 0);
     model_event(ev, 1);
     foreach (ev.stream[i]) begin
-      while (rnd_range(
-          1, 100
-      ) <= gap_percent) begin
-        @(negedge clk);
-        in_valid = 1'b0;
-      end
-      @(negedge clk);
-      if (release_pending) begin
-        rst_n = 1'b1;
-        release_pending = 1'b0;
-      end
-      // the table follows the event that needs it, at its first marker
-      if (i == 0) begin
-        tab_shadow.dup_n   = 3'(ev.dup_n);
-        tab_shadow_version = ev.ctx.version;
-      end
-      in_valid = 1'b1;
-      in = ev.stream[i];
-      if (i == 0) emitted_at_start = emitted[0];
+      int earliest;
+      earliest = (span == 0) ? 0 : tally.cycle + (i * span) / ev.stream.size();
+      source.push(ev.stream[i], events.size(), earliest);
     end
-    @(negedge clk);
-    in_valid = 1'b0;
+    events.push_back(ev);
     sent++;
   endtask
 
-  task automatic drain(input string name);
-    int wait_cycles = 0;
-    while ((exp_q0.size() != 0 || exp_q1.size() != 0) && wait_cycles < 5000) begin
-      @(negedge clk);
-      wait_cycles++;
+  always @(negedge clk) begin
+    lst_item_t item;
+    int        index;
+    if (release_pending && source.size() != 0) begin
+      rst_n = 1'b1;
+      release_pending = 1'b0;
     end
-    check(exp_q0.size() == 0 && exp_q1.size() == 0, $sformatf(
-          "%s: %0d and %0d items missing", name, exp_q0.size(), exp_q1.size()));
-    exp_q0.delete();
-    exp_q1.delete();
+    if (rst_n && source.offer(tally.cycle, item, index)) begin
+      source.take(item, index);
+      // the table follows the event that needs it, at its START
+      if (item.kind == ITEM_START) begin
+        tab_shadow.dup_n   = 3'(events[index].dup_n);
+        tab_shadow_version = events[index].ctx.version;
+        if (!events[index].start_in) begin
+          events[index].emitted_at_start = emitted[0];
+          events[index].start_in = 1'b1;
+        end
+      end
+      in_valid = 1'b1;
+      in = item;
+    end else begin
+      in_valid = 1'b0;
+    end
+  end
+
+  task automatic drain(input string name);
+    int waited = 0;
+    while ((source.size() != 0 || out_check[0].pending() != 0 || out_check[1].pending() != 0)
+           && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    tally.check(
+        out_check[0].pending() == 0 && out_check[1].pending() == 0, $sformatf(
+        "%s: %0d and %0d items missing", name, out_check[0].pending(), out_check[1].pending()));
+    out_check[0].clear();
+    out_check[1].clear();
   endtask
 
   // MONITOR
-  function automatic string show(input lst_item_t it);
-    if (it.kind == ITEM_CAND) begin
-      return
-          $sformatf("CAND e%0d seed %0d chi2 %0d", it.cand.engine, it.cand.seed_idx, it.cand.chi2);
-    end
-    return $sformatf(
-        "%s tag %0d prefix %0d/%0d cands %0d cut %b ctrunc %b",
-        it.kind == ITEM_START ? "START" : "END",
-        it.mark.ctx.tag,
-        it.mark.prefix[0],
-        it.mark.prefix[1],
-        it.mark.cands,
-        it.mark.flags.cut,
-        it.mark.flags.cand_trunc
-    );
+  // Emission bound: the header leaves at most 4 cycles after the event's
+  // last END marker, or 2 after the previous trailer if that is later, and
+  // the trailer 2n + 5 cycles after the header with n candidates stored
+  // (n + 3 without duplicate removal).
+  int ends_in[DUTS];  // END markers taken since the last complete event
+  int ready_q[DUTS][$];  // per event, cycle from which the header may leave
+  int head_cycle[DUTS];
+  int last_trailer[DUTS];
+  int longest[DUTS];  // header to trailer, at the most candidates seen
+  int longest_cands[DUTS];
+
+  function automatic int emission_bound(input int dut, input int n);
+    return (dut == 0) ? 2 * n + 5 : n + 3;
   endfunction
+
+  initial begin
+    for (int d = 0; d < DUTS; d++) begin
+      ends_in[d] = 0;
+      head_cycle[d] = 0;
+      last_trailer[d] = -100;
+      longest[d] = 0;
+      longest_cands[d] = -1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int d = 0; d < DUTS; d++) begin
-        if (out_valid[d]) begin
-          lst_item_t exp;
-          bit        empty;
-          empty = (d == 0) ? (exp_q0.size() == 0) : (exp_q1.size() == 0);
-          if (empty) begin
-            check(1'b0, $sformatf("build %0d: unexpected %s", d, show(out[d])));
-          end else begin
-            exp = (d == 0) ? exp_q0.pop_front() : exp_q1.pop_front();
-            check(out[d] === exp, $sformatf(
-                  "build %0d: got %s, expected %s", d, show(out[d]), show(exp)));
+        lst_item_t x;
+        bit        drop;
+        if (in_valid && in.kind == ITEM_END) begin
+          ends_in[d]++;
+          if (ends_in[d] == 2) begin
+            ready_q[d].push_back(tally.cycle + 4);
+            ends_in[d] = 0;
           end
-          check(ev_emitted[d] == (out[d].kind == ITEM_END), "ev_emitted with the trailer");
+        end
+        if (out_valid[d]) begin
+          void'(out_check[d].observe(1'b1, out[d], 1'b0, x, drop));
+          tally.check(ev_emitted[d] == (out[d].kind == ITEM_END), "ev_emitted with the trailer");
         end else begin
-          check(!ev_emitted[d], "ev_emitted without output");
+          tally.check(!ev_emitted[d], "ev_emitted without output");
         end
-        if (d == 0 && out_valid[0] && out[0].kind == ITEM_START) head_cycle = cycle;
-        if (d == 0 && ev_emitted[0] && cycle - head_cycle > slowest) begin
-          slowest = cycle - head_cycle;
-          slowest_cands = int'(out[0].mark.cands);
+        if (out_valid[d] && out[d].kind == ITEM_START) begin
+          int ready;
+          head_cycle[d] = tally.cycle;
+          ready = (ready_q[d].size() != 0) ? ready_q[d].pop_front() : 0;
+          if (last_trailer[d] + 2 > ready) ready = last_trailer[d] + 2;
+          tally.check(tally.cycle <= ready, $sformatf(
+                      "build %0d: header %0d cycles late", d, tally.cycle - ready));
         end
-        if (ev_emitted[d]) emitted[d]++;
+        if (ev_emitted[d]) begin
+          int n;
+          int took;
+          n = int'(out[d].mark.cands);
+          took = tally.cycle - head_cycle[d];
+          tally.check(took <= emission_bound(d, n), $sformatf(
+                      "build %0d: %0d candidates emitted in %0d cycles", d, n, took));
+          if (n > longest_cands[d] || (n == longest_cands[d] && took > longest[d])) begin
+            longest[d] = took;
+            longest_cands[d] = n;
+          end
+          last_trailer[d] = tally.cycle;
+          emitted[d]++;
+        end
       end
     end
   end
 
   // DIRECTED EVENTS
-  function automatic lst_cand_t with_ids(input lst_cand_t c, input int base);
-    lst_cand_t r = c;
-    for (int l = 0; l < LAYERS; l++) r.id[l] = hit_id_t'(base + l);
-    return r;
-  endfunction
-
   task automatic test_threshold();
     for (int n = 0; n <= 7; n++) begin
       event_c ev;
       int expect_kept;
-      ev = new_event(n);
+      ev = new_event(n, 1);
       expect_kept = 0;
       for (int k = 0; k <= 6; k++) begin
         lst_cand_t first;
@@ -455,9 +528,9 @@ module tb_dedup;
         ev.cands[1].push_back(second);
         expect_kept += (n >= 1 && n <= 6 && k >= n) ? 1 : 2;
       end
-      run_event(ev, 0);
-      check(model_kept == expect_kept, $sformatf(
-            "threshold %0d: model keeps %0d of 14", n, model_kept));
+      launch(ev);
+      tally.check(ev.kept == expect_kept, $sformatf(
+                  "threshold %0d: model keeps %0d of 14", n, ev.kept));
     end
     drain("threshold");
   endtask
@@ -466,22 +539,40 @@ module tb_dedup;
     event_c ev;
     lst_cand_t c;
     // equal chi-square: A before B, and the earlier one within an engine
-    ev = new_event(6);
+    ev = new_event(6, 1);
     c  = with_ids(new_cand(1'b1, 0, 5), 0);
     ev.cands[1].push_back(c);
     c = with_ids(new_cand(1'b0, 3, 5), 0);
     ev.cands[0].push_back(c);
     c = with_ids(new_cand(1'b0, 4, 5), 0);
     ev.cands[0].push_back(c);
-    run_event(ev, 2);
-    check(model_kept == 1, "ties: model keeps one of three");
-    ev = new_event(6);
+    launch(ev, 2);
+    tally.check(ev.kept == 1, "ties: model keeps one of three");
+    ev = new_event(6, 1);
     c  = with_ids(new_cand(1'b1, 1, 7), 20);
     ev.cands[1].push_back(c);
     c = with_ids(new_cand(1'b1, 2, 7), 20);
     ev.cands[1].push_back(c);
-    run_event(ev, 3);
-    check(model_kept == 1, "ties: model keeps one of two");
+    launch(ev, 3);
+    tally.check(ev.kept == 1, "ties: model keeps one of two");
+
+    // seed 4 arrives before seed 3, and seed 3 still ranks first on a tie
+    ev = new_event(6, 2);
+    ev.cands[0].push_back(with_ids(new_cand(1'b0, 3, 9), 40));
+    ev.cands[0].push_back(with_ids(new_cand(1'b0, 4, 9), 40));
+    while (1) begin
+      int first_seed;
+      make_stream(ev, 0);
+      first_seed = -1;
+      foreach (ev.stream[i]) begin
+        if (first_seed < 0 && ev.stream[i].kind == ITEM_CAND)
+          first_seed = int'(ev.stream[i].cand.seed_idx);
+      end
+      if (first_seed == 4) break;
+    end
+    launch(ev, 0, 0, 1'b0);
+    tally.check(ev.kept == 1 && out_check[0].items[out_check[0].items.size()-2].cand.seed_idx == 3,
+                "ties: the earlier seed hit survives although it arrived later");
     drain("ties");
   endtask
 
@@ -490,7 +581,7 @@ module tb_dedup;
     lst_cand_t p;
     lst_cand_t m;
     lst_cand_t q;
-    ev = new_event(3);
+    ev = new_event(3, 1);
     p  = with_ids(new_cand(1'b0, 0, 2), 0);
     m  = with_ids(new_cand(1'b0, 1, 5), 40);
     q  = with_ids(new_cand(1'b1, 0, 6), 80);
@@ -499,18 +590,48 @@ module tb_dedup;
     ev.cands[0].push_back(p);
     ev.cands[0].push_back(m);
     ev.cands[1].push_back(q);
-    run_event(ev, 0);
-    check(
-        model_kept == 2 && exp_q0.size() >= 3 && exp_q0[exp_q0.size()-3].cand.chi2 == 2
-          && exp_q0[exp_q0.size()-2].cand.chi2 == 6,
+    launch(ev);
+    tally.check(
+        ev.kept == 2 && out_check[0].items[out_check[0].items.size()-3].cand.chi2 == 2
+          && out_check[0].items[out_check[0].items.size()-2].cand.chi2 == 6,
         "survivor rule: model keeps P and Q");
     drain("survivor rule");
+  endtask
+
+  // Seed hits of three lanes interleave; the output is in seed order
+  task automatic test_interleave();
+    int out_of_order = 0;
+    for (int k = 0; k < 20; k++) begin
+      event_c ev;
+      int last;
+      ev = new_event((k % 2 == 0) ? 3 : 0, 3);
+      for (int e = 0; e < 2; e++) begin
+        for (int s = 0; s < 30; s++) begin
+          int copies;
+          copies = rng.range(0, 3);
+          for (int i = 0; i < copies; i++) begin
+            ev.cands[e].push_back(with_ids(new_cand(1'(e), s, rng.range(0, 20)), rng.range(0, 90)));
+          end
+        end
+      end
+      launch(ev);
+      last = -1;
+      foreach (ev.stream[i]) begin
+        if (ev.stream[i].kind == ITEM_CAND && ev.stream[i].cand.engine == 1'b0) begin
+          if (int'(ev.stream[i].cand.seed_idx) < last) out_of_order++;
+          last = int'(ev.stream[i].cand.seed_idx);
+        end
+      end
+    end
+    tally.check(out_of_order > 20, $sformatf(
+                "interleave: %0d arrivals below an earlier seed index", out_of_order));
+    drain("interleaved seed hits");
   endtask
 
   task automatic test_prefix();
     event_c ev;
     lst_cand_t c;
-    ev = new_event(6);
+    ev = new_event(6, 3);
     for (int s = 0; s < 10; s++) begin
       c = with_ids(new_cand(1'b0, s, 9), 10 * s);
       ev.cands[0].push_back(c);
@@ -522,122 +643,228 @@ module tb_dedup;
     ev.prefix[0] = 5;
     ev.prefix[1] = 0;
     ev.cut[0] = 1'b1;
-    run_event(ev, 0);
-    check(model_kept == 5, "prefix: model keeps seeds 0 to 4 of A");
+    launch(ev);
+    tally.check(ev.kept == 5, "prefix: model keeps seeds 0 to 4 of A");
+
+    // seed hits past the prefix arrive early from other lanes
+    for (int k = 0; k < 10; k++) begin
+      ev = new_event(2, 3);
+      for (int e = 0; e < 2; e++) begin
+        for (int s = 0; s < 20; s++) begin
+          ev.cands[e].push_back(with_ids(new_cand(1'(e), s, rng.range(0, 30)), rng.range(0, 60)));
+          if (rng.percent(40)) ev.cands[e].push_back(new_cand(1'(e), s, rng.range(0, 30)));
+        end
+        ev.prefix[e] = cnt_t'(rng.range(0, 20));
+        ev.cut[e] = (ev.prefix[e] < 20);
+      end
+      launch(ev);
+    end
     drain("prefix filter");
   endtask
 
   task automatic test_overflow();
     event_c ev;
-    ev = new_event(2);
+    ev = new_event(2, 1);
     // two candidates per seed hit of A, so the stored half of a cut seed hit goes too
     for (int s = 0; s < 50; s++) begin
-      ev.cands[0].push_back(new_cand(1'b0, s, rnd_range(0, 50)));
-      ev.cands[0].push_back(new_cand(1'b0, s, rnd_range(0, 50)));
+      ev.cands[0].push_back(new_cand(1'b0, s, rng.range(0, 50)));
+      ev.cands[0].push_back(new_cand(1'b0, s, rng.range(0, 50)));
     end
-    for (int s = 0; s < 60; s++) ev.cands[1].push_back(new_cand(1'b1, s, rnd_range(0, 50)));
-    run_event(ev, 0);
-    check(exp_q0[exp_q0.size()-1].mark.flags.cand_trunc, "overflow: model flags it");
-    ev = new_event(2);
+    for (int s = 0; s < 60; s++) ev.cands[1].push_back(new_cand(1'b1, s, rng.range(0, 50)));
+    launch(ev);
+    tally.check(out_check[0].items[out_check[0].items.size()-1].mark.flags.cand_trunc,
+                "overflow: model flags it");
+    ev = new_event(2, 1);
     for (int s = 0; s < 130; s++) ev.cands[1].push_back(new_cand(1'b1, s, 3));
     ev.prefix[1] = 130;
-    run_event(ev, 0);
-    check(exp_q0[exp_q0.size()-1].mark.prefix[1] == 128, "overflow: B prefix ends at 128");
+    launch(ev);
+    tally.check(out_check[0].items[out_check[0].items.size()-1].mark.prefix[1] == 128,
+                "overflow: B prefix ends at 128");
+
+    // out of seed order the prefix ends at the lowest seed hit dropped
+    for (int k = 0; k < 6; k++) begin
+      ev = new_event(3, 4);
+      for (int e = 0; e < 2; e++) begin
+        for (int s = 0; s < 40; s++) begin
+          int copies;
+          copies = rng.range(1, 3);
+          for (int i = 0; i < copies; i++)
+          ev.cands[e].push_back(new_cand(1'(e), s, rng.range(0, 40)));
+        end
+        ev.prefix[e] = 40;
+      end
+      launch(ev);
+      tally.check(ev.stored == CAP, "overflow out of order: buffer full");
+    end
     drain("overflow");
   endtask
 
   // The next event's START, with a new threshold, arrives while this one is emitted
   task automatic test_latch();
     event_c ev;
+    event_c first;
     for (int k = 0; k < 2; k++) begin
-      ev = new_event(k == 0 ? 3 : 5);
+      ev = new_event(k == 0 ? 3 : 5, 3);
       for (int s = 0; s < 50; s++) begin
-        lst_cand_t first;
-        lst_cand_t second;
-        first  = with_ids(new_cand(1'b0, s, 10 + s), 0);
-        second = with_ids(new_cand(1'b1, s, 20 + s), 0);
+        lst_cand_t one;
+        lst_cand_t two;
+        one = with_ids(new_cand(1'b0, s, 10 + s), 0);
+        two = with_ids(new_cand(1'b1, s, 20 + s), 0);
         for (int l = 0; l < LAYERS; l++) begin
-          first.id[l]  = hit_id_t'(rnd());
-          second.id[l] = hit_id_t'(rnd());
+          one.id[l] = hit_id_t'(rng.next());
+          two.id[l] = hit_id_t'(rng.next());
         end
-        for (int l = 0; l < (k == 0 ? 3 : 5); l++) second.id[l] = first.id[l];
-        ev.cands[0].push_back(first);
-        ev.cands[1].push_back(second);
+        for (int l = 0; l < (k == 0 ? 3 : 5); l++) two.id[l] = one.id[l];
+        ev.cands[0].push_back(one);
+        ev.cands[1].push_back(two);
       end
-      run_event(ev, 0);
-      check(model_kept <= 52 && model_kept >= 50, $sformatf("latch: model keeps %0d", model_kept));
-      if (k == 1) begin
-        check(emitted_at_start == sent - 2, "latch: the next START arrives during emission");
-      end
+      launch(ev);
+      tally.check(ev.kept <= 52 && ev.kept >= 50, $sformatf("latch: model keeps %0d", ev.kept));
+      if (k == 0) first = ev;
     end
     drain("threshold latched per buffer");
+    tally.check(ev.emitted_at_start == first.emitted_at_start, $sformatf(
+                "latch: the next START arrives before the trailer (%0d, %0d)",
+                first.emitted_at_start,
+                ev.emitted_at_start
+                ));
   endtask
 
-  task automatic test_random(input int events);
-    for (int k = 0; k < events; k++) begin
-      event_c ev;
-      int dup_n;
-      int pool;
-      dup_n = (rnd_range(1, 100) <= 20) ? rnd_range(0, 7) : dup_now;
-      ev = new_event(dup_n);
-      pool = rnd_range(2, 8);
-      for (int e = 0; e < 2; e++) begin
-        int count;
-        int seed;
-        count = (rnd_range(1, 100) <= 10) ? rnd_range(60, 100) : rnd_range(0, 40);
-        seed  = 0;
-        for (int i = 0; i < count; i++) begin
-          lst_cand_t c;
-          seed += (rnd_range(1, 100) <= 60) ? 1 : 0;
-          c = new_cand(1'(e), seed, rnd_range(0, 12));
-          c.mask = 6'(rnd()) | (e == 0 ? 6'b000111 : 6'b111000);
-          for (int l = 0; l < LAYERS; l++) c.id[l] = hit_id_t'(rnd_range(0, pool - 1));
-          ev.cands[e].push_back(c);
-        end
-        ev.prefix[e] = cnt_t'((rnd_range(1, 100) <= 20) ? rnd_range(0, seed + 1) : seed + 1);
-        ev.cut[e] = (rnd_range(1, 100) <= 10);
+  // Seed indices rise by steps, several candidates share a seed hit
+  function automatic event_c random_event(input int big_percent, input int lo, input int hi);
+    event_c ev;
+    int     dup_n;
+    int     pool;
+    dup_n = rng.percent(20) ? rng.range(0, 7) : dup_now;
+    ev = new_event(dup_n, rng.range(1, MAX_LANES));
+    pool = rng.range(2, 8);
+    for (int e = 0; e < 2; e++) begin
+      int count;
+      int seed;
+      count = rng.percent(big_percent) ? rng.range(60, 100) : rng.range(lo, hi);
+      seed  = 0;
+      for (int i = 0; i < count; i++) begin
+        lst_cand_t c;
+        seed += rng.percent(60) ? 1 : 0;
+        c = new_cand(1'(e), seed, rng.range(0, 12));
+        c.mask = 6'(rng.next()) | (e == 0 ? 6'b000111 : 6'b111000);
+        for (int l = 0; l < LAYERS; l++) c.id[l] = hit_id_t'(rng.range(0, pool - 1));
+        ev.cands[e].push_back(c);
       end
-      run_event(ev, 0);
+      ev.prefix[e] = cnt_t'(rng.percent(20) ? rng.range(0, seed + 1) : seed + 1);
+      ev.cut[e] = rng.percent(10);
     end
+    return ev;
+  endfunction
+
+  task automatic test_random(input int count);
+    for (int k = 0; k < count; k++) launch(random_event(10, 0, 40));
     drain("random");
+  endtask
+
+  // EVENT PERIOD
+  // Events start every PERIOD cycles with their candidates spread over the
+  // engines' working time. The sample has 37.6 candidates per event on
+  // average and 49 at most; the design review's case is a full event, an
+  // empty one and a light one.
+  task automatic run_period(input int count, input int mode, input string name);
+    int base;
+    int waits_before;
+    waits_before = waits;
+    wait_longest = 0;
+    base = tally.cycle + 4;
+    for (int k = 0; k < count; k++) begin
+      event_c ev;
+      int span;
+      if (mode == 0) begin
+        ev = random_event(0, 8, 26);
+      end else if (mode == 1) begin
+        ev = new_event(dup_now, 3);
+        if (k % 3 == 0) begin
+          for (int i = 0; i < CAP; i++) begin
+            ev.cands[i%2].push_back(new_cand(1'(i % 2), i / 4, rng.range(0, 12)));
+          end
+        end else if (k % 3 == 2) begin
+          for (int i = 0; i < 6; i++) ev.cands[i%2].push_back(new_cand(1'(i % 2), i, 4));
+        end
+      end else begin
+        ev = random_event(0, 60, 64);
+      end
+      while (tally.cycle < base + k * PERIOD) @(negedge clk);
+      span = rng.range(140, PERIOD - 16);
+      launch(ev, 0, span);
+    end
+    drain(name);
+    $display("%s: %0d events every %0d cycles, %0d waited for a buffer, longest %0d cycles", name,
+             count, PERIOD, waits - waits_before, wait_longest);
+    if (mode != 2) begin
+      tally.check(waits == waits_before, $sformatf(
+                  "%s: %0d starts waited for a dedup buffer", name, waits - waits_before));
+    end else begin
+      tally.check(waits > waits_before, $sformatf("%s: the buffers fill up", name));
+    end
+  endtask
+
+  // One event at the candidate cap in both builds
+  task automatic test_cap_emission();
+    event_c ev;
+    ev = new_event(3, 3);
+    for (int i = 0; i < CAP; i++) begin
+      ev.cands[i%2].push_back(with_ids(new_cand(1'(i % 2), i / 2, rng.range(0, 40)), 3 * i));
+    end
+    for (int d = 0; d < DUTS; d++) begin
+      longest_cands[d] = -1;
+      longest[d] = 0;
+    end
+    launch(ev);
+    drain("candidate cap");
+    $display("emission of %0d candidates: %0d cycles from header to trailer, %0d without removal",
+             longest_cands[0], longest[0], longest[1]);
+    tally.check(longest_cands[0] == CAP && longest_cands[1] == CAP, "cap: both builds emitted it");
   endtask
 
   // TESTS
   initial begin
     repeat (3) @(negedge clk);
-    check(out_valid == '0 && ev_emitted == '0, "outputs low in reset");
+    tally.check(out_valid == '0 && ev_emitted == '0, "outputs low in reset");
     release_pending = 1'b1;
 
     test_threshold();
     test_ties();
     test_survivor();
+    test_interleave();
     test_prefix();
     test_overflow();
     test_latch();
-    gap_percent = 30;
+    test_cap_emission();
+    source.gap_percent = 30;
     test_random(150);
-    gap_percent = 0;
+    source.gap_percent = 0;
     test_random(150);
+    run_period(300, 0, "period, sample load");
+    run_period(60, 1, "period, full, empty and light events");
+    run_period(20, 2, "period, heavy events");
 
     // reset in mid-traffic, then an event in the first cycle after it
     begin
       event_c ev;
-      ev = new_event(dup_now);
+      ev = new_event(dup_now, 3);
       for (int s = 0; s < 60; s++) ev.cands[0].push_back(new_cand(1'b0, s, s));
-      fork
-        run_event(ev, 0);
-        begin
-          repeat (50) @(negedge clk);
-          rst_n = 1'b0;
-        end
-      join
+      launch(ev);
+      repeat (50) @(negedge clk);
+      rst_n = 1'b0;
+      source.clear();
       repeat (3) @(negedge clk);
-      check(out_valid == '0 && ev_emitted == '0, "outputs low in reset");
-      exp_q0.delete();
-      exp_q1.delete();
+      tally.check(out_valid == '0 && ev_emitted == '0, "outputs low in reset");
+      out_check[0].clear();
+      out_check[1].clear();
       sent = 0;
-      emitted[0] = 0;
-      emitted[1] = 0;
+      for (int d = 0; d < DUTS; d++) begin
+        emitted[d] = 0;
+        ends_in[d] = 0;
+        ready_q[d].delete();
+        last_trailer[d] = -100;
+      end
       // the table returns to version 0 with the reset
       version_now = 0;
       dup_now = 0;
@@ -645,11 +872,9 @@ module tb_dedup;
       test_random(20);
     end
 
-    $display("emission: longest %0d cycles from header to trailer, %0d candidates", slowest,
-             slowest_cands);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "dedup test failed");
-    $finish;
+    $display("emission: longest %0d cycles from header to trailer at %0d candidates", longest[0],
+             longest_cands[0]);
+    tally.finish("dedup test");
   end
 
 endmodule

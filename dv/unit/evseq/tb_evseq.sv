@@ -4,6 +4,7 @@ module tb_evseq;
 
   localparam lst_cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned QUEUE_DEPTH = 4;  // events waiting to start
+  localparam int DEDUP_EVENTS = 3;  // started events the output stage holds before emission
   localparam int WATCHDOG = 200_000;
 
   // CLOCK AND RESET
@@ -324,7 +325,7 @@ module tb_evseq;
       // The start is decided on the state at the beginning of the cycle
       head = (order.size() > 0) ? order[0] : null;
       go = head != null && (engine_open & ~in_done) == '0 &&
-          (emit_open - ((in_emitted && emit_open > 0) ? 1 : 0)) <= 1 &&
+          (emit_open - ((in_emitted && emit_open > 0) ? 1 : 0)) < DEDUP_EVENTS &&
           (head.cut || all_closed(head));
 
       start_due = go;
@@ -507,11 +508,14 @@ module tb_evseq;
   int engine_cycles;
   int engine_max;  // random processing time when nonzero
   bit emit_hold;
+  int emit_credit;  // emissions allowed while held
   bit release_reset;
   int emit_delay;
 
   // observed
   lst_evctx_t started[$];
+  int started_at[$];
+  int last_emit_cycle;
   tag_t cut_tags[$];
   lst_evctx_t running_ctx;
   int window_total[LAYERS];
@@ -647,6 +651,7 @@ module tb_evseq;
     // observe
     if (ev_start) begin
       started.push_back(ev_ctx);
+      started_at.push_back(cycle);
       running_ctx = ev_ctx;
     end
     if (ev_cut) cut_tags.push_back(running_ctx.tag);
@@ -674,11 +679,14 @@ module tb_evseq;
 
     // stub output stage, in event order
     ev_emitted = 1'b0;
-    if (emitted_count < done_count[0] && emitted_count < done_count[1] && !emit_hold) begin
+    if (emitted_count < done_count[0] && emitted_count < done_count[1] &&
+        (!emit_hold || emit_credit > 0)) begin
       if (emit_wait == 0) begin
         ev_emitted = 1'b1;
         emitted_count++;
         emit_wait = emit_delay;
+        last_emit_cycle = cycle;
+        if (emit_hold) emit_credit--;
       end else begin
         emit_wait--;
       end
@@ -783,6 +791,7 @@ module tb_evseq;
 
   function automatic void clear_observed();
     started.delete();
+    started_at.delete();
     cut_tags.delete();
     bind_total = 0;
     for (int j = 0; j < LAYERS; j++) begin
@@ -1084,49 +1093,64 @@ module tb_evseq;
     expect_start(10, 0, 0, "cut in processing");
     expect_start(11, 0, 0, "cut in processing");
 
-    // output stage stalled, so 15 waits and loses its buffer to 17
+    // Output stage stalled: three events start, 16 waits for a dedup buffer
+    // and loses its own buffer to 18, then starts cut in the cycle of one
+    // emission.
     clear_observed();
-    emit_hold = 1;
+    emit_hold   = 1;
+    emit_credit = 0;
     for (int k = 13; k <= 17; k++) begin
       add_all(tag_t'(k), 3);
       settle_links(15);
     end
-    check(started.size() == 2, $sformatf("cut: %0d started while output stalled", started.size()));
+    check(started.size() == DEDUP_EVENTS, $sformatf(
+          "dedup start: %0d started while output stalled", started.size()));
+    check(!proc_valid && model.order.size() == 2 && model.all_closed(model.order[0]),
+          "dedup start: event 16 filled, engines free, waiting");
+    add_all(18, 3);
+    settle_links(15);
+    check(started.size() == DEDUP_EVENTS, "dedup start: still waiting after the cut");
+    emit_credit = 1;
+    settle_links(15);
+    check(
+        started.size() == DEDUP_EVENTS + 1 && started[DEDUP_EVENTS].tag == 16 &&
+            started_at[DEDUP_EVENTS] == last_emit_cycle + 1,
+        "dedup start: event 16 starts in the cycle of the emission");
     emit_hold = 0;
     drain();
-    expect_order('{13, 14, 15, 16, 17}, "cut before start");
-    expect_start(15, 0, 1, "cut before start");
-    expect_start(16, 0, 0, "cut before start");
+    expect_order('{13, 14, 15, 16, 17, 18}, "cut before start");
+    expect_start(16, 0, 1, "cut before start");
     expect_start(17, 0, 0, "cut before start");
+    expect_start(18, 0, 0, "cut before start");
     check(cut_tags.size() == 0, "cut before start: no engine cut");
   endtask
 
-  // A commit binds to event 19, which layer 3 spoils
+  // A commit binds to event 20, which layer 3 spoils
   task automatic test_commit();
     ver_t v;
     clear_observed();
     v = tab_version;
     engine_hold = 1;
-    add_all(18, 3);
+    add_all(19, 3);
     settle_links(10);
     for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(200 + j), phi_t'(9000), 2);
     request_commit();
     for (int j = 0; j < LAYERS; j++) begin
-      push(j, make_word(WORD_HEADER, 19));
-      push(j, make_word(WORD_HIT, (j == 2) ? 30 : 19, 700));
-      push(j, make_word(WORD_TRAILER, 19));
+      push(j, make_word(WORD_HEADER, 20));
+      push(j, make_word(WORD_HIT, (j == 2) ? 30 : 20, 700));
+      push(j, make_word(WORD_TRAILER, 20));
     end
     settle_links(5);
-    check(bind_total == 1 && tab_version == v + 1, "commit: bound to event 19");
+    check(bind_total == 1 && tab_version == v + 1, "commit: bound to event 20");
     release_engines();
-    add_all(20, 5);
+    add_all(21, 5);
     drain();
-    expect_start(19, 1, 0, "commit");
-    expect_start(20, 0, 0, "commit");
-    if (find_start(18) >= 0 && find_start(19) >= 0 && find_start(20) >= 0) begin
-      check(started[find_start(18)].version == v && started[find_start(19
-            )].version == v + 1 && started[find_start(20)].version == v + 1,
-            "commit: versions of events 18 to 20");
+    expect_start(20, 1, 0, "commit");
+    expect_start(21, 0, 0, "commit");
+    if (find_start(19) >= 0 && find_start(20) >= 0 && find_start(21) >= 0) begin
+      check(started[find_start(19)].version == v && started[find_start(20
+            )].version == v + 1 && started[find_start(21)].version == v + 1,
+            "commit: versions of events 19 to 21");
     end
     for (int j = 0; j < LAYERS; j++) begin
       check(layer_version[j] == v + 1, $sformatf(
@@ -1137,21 +1161,21 @@ module tb_evseq;
     clear_observed();
     v = tab_version;
     engine_hold = 1;
-    add_all(21, 2);
+    add_all(22, 2);
     settle_links(10);
     for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(10), phi_t'(30000), 4);
-    add_all(22, 2, cycle + 1);
-    tick();  // headers of 22 driven
+    add_all(23, 2, cycle + 1);
+    tick();  // headers of 23 driven
     tick();  // and judged in the cycle of the request
     commit_req = 1'b1;
     tick();
     commit_req = 1'b0;
     release_engines();
     settle_links(10);
-    add_all(23, 2);
+    add_all(24, 2);
     drain();
-    if (find_start(22) >= 0 && find_start(23) >= 0) begin
-      check(started[find_start(22)].version == v && started[find_start(23)].version == v + 1,
+    if (find_start(23) >= 0 && find_start(24) >= 0) begin
+      check(started[find_start(23)].version == v && started[find_start(24)].version == v + 1,
             "commit: same-cycle request binds to the next event");
     end
 
@@ -1315,6 +1339,7 @@ module tb_evseq;
     engine_cycles = 12;
     engine_max    = 0;
     emit_hold     = 0;
+    emit_credit   = 0;
     emit_delay    = 2;
     release_reset = 0;
     for (int j = 0; j < LAYERS; j++) shadow[j] = '0;

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/lst_pkg.sv
+../common/lst_bench_pkg.sv
 ../../../rtl/common/lst_rr_arb.sv
 ../../../rtl/common/lst_tab_reg.sv
 ../../../rtl/common/lst_ram_sp.sv

@@ -1,6 +1,7 @@
 // Unit testbench of lst_fit in the default and the minimal build.
 module tb_fit;
   import lst_pkg::*;
+  import lst_bench_pkg::*;
 
   localparam int WATCHDOG = 300000;
   localparam int DUTS = 2;  // 0 default build, 1 without the fitter
@@ -69,46 +70,11 @@ module tb_fit;
 
   always #1 clk = !clk;
 
-  // CHECK COUNTERS
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
+  // TALLY AND RANDOM STREAM
+  tally_c tally = new();
+  rng_c   rng = new(32'h5eed_f17e);
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL [cycle %0d] %s", cycle, what);
-    end
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog at cycle %0d", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h5eed_f17e;
-
-  function automatic int unsigned rnd();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int rnd_range(input int low, input int high);
-    return low + int'(rnd() % (high - low + 1));
-  endfunction
-
-  function automatic longint rnd_signed(input int bits);
-    return longint'(rnd_range(-(1 << (bits - 1)), (1 << (bits - 1)) - 1));
-  endfunction
+  always @(posedge clk) tally.tick(WATCHDOG);
 
   // MODEL
   // Fit arithmetic of the interface specification on 64-bit integers, and
@@ -219,18 +185,18 @@ module tb_fit;
     int thr[3];
     t = '0;
     for (int l = 0; l < LAYERS; l++) begin
-      t.pred[l].c_curv  = coef_t'(rnd_signed(wide ? 18 : 12));
-      t.pred[l].c_phi0  = coef_t'(4096 + rnd_signed(wide ? 17 : 8));
-      t.pred[l].off_phi = 20'(rnd_signed(wide ? 20 : 14) + (wide ? 0 : 32768));
-      t.pred[l].c_z0    = coef_t'(4096 + rnd_signed(wide ? 17 : 8));
-      t.pred[l].c_tanl  = coef_t'(rnd_signed(wide ? 18 : 11));
-      t.pred[l].off_z   = 16'(rnd_signed(wide ? 16 : 8));
-      t.w_phi[l]        = 16'(wide ? rnd() : rnd_range(0, 255));
-      t.w_z[l]          = 16'(wide ? rnd() : rnd_range(0, 255));
+      t.pred[l].c_curv  = coef_t'(rng.signed_bits(wide ? 18 : 12));
+      t.pred[l].c_phi0  = coef_t'(4096 + rng.signed_bits(wide ? 17 : 8));
+      t.pred[l].off_phi = 20'(rng.signed_bits(wide ? 20 : 14) + (wide ? 0 : 32768));
+      t.pred[l].c_z0    = coef_t'(4096 + rng.signed_bits(wide ? 17 : 8));
+      t.pred[l].c_tanl  = coef_t'(rng.signed_bits(wide ? 18 : 11));
+      t.pred[l].off_z   = 16'(rng.signed_bits(wide ? 16 : 8));
+      t.w_phi[l]        = 16'(wide ? rng.next() : rng.range(0, 255));
+      t.w_z[l]          = 16'(wide ? rng.next() : rng.range(0, 255));
     end
-    t.chi_shift = 5'(wide ? rnd() : rnd_range(6, 14));
-    t.chi_cut   = 16'(open_cut ? 65535 : wide ? rnd() : rnd_range(500, 20000));
-    for (int k = 0; k < 3; k++) thr[k] = rnd_range(0, wide ? 131071 : 6000);
+    t.chi_shift = 5'(wide ? rng.next() : rng.range(6, 14));
+    t.chi_cut   = 16'(open_cut ? 65535 : wide ? rng.next() : rng.range(500, 20000));
+    for (int k = 0; k < 3; k++) thr[k] = rng.range(0, wide ? 131071 : 6000);
     if (thr[0] > thr[1]) begin
       int x = thr[0];
       thr[0] = thr[1];
@@ -292,146 +258,121 @@ module tb_fit;
       for (int j = 0; j < 4; j++) begin
         logic [FIT_ROW_W-1:0] row;
         for (int i = 0; i < FIT_INPUTS; i++) begin
-          row[COEF_W*i+:COEF_W] = 18'(rnd_signed(size == 1 ? 18 : size == 2 ? 5 : 9));
+          row[COEF_W*i+:COEF_W] = 18'(rng.signed_bits(size == 1 ? 18 : size == 2 ? 5 : 9));
         end
         coef_access(1'b1, bank, s, j, row);
       end
     end
     // read back a sample of rows
     for (int k = 0; k < 12; k++)
-      coef_access(1'b0, bank, rnd_range(0, SETS - 1), rnd_range(0, 3), '0);
+      coef_access(1'b0, bank, rng.range(0, SETS - 1), rng.range(0, 3), '0);
     coef_idle();
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
-      check(coef_rsp_valid[0] == coef_rsp_valid[1], "both builds answer row requests alike");
+      tally.check(coef_rsp_valid[0] == coef_rsp_valid[1], "both builds answer row requests alike");
       if (coef_rsp_valid[0]) begin
         if (rsp_q.size() == 0) begin
-          check(1'b0, "unexpected row response");
+          tally.check(1'b0, "unexpected row response");
         end else begin
           rsp_t r;
           r = rsp_q.pop_front();
-          check(coef_rsp_data[0] === r.data, $sformatf("row response (write %b)", r.write));
-          check(coef_rsp_data[1] === (r.write ? r.data : '0), "row response, minimal build");
+          tally.check(coef_rsp_data[0] === r.data, $sformatf("row response (write %b)", r.write));
+          tally.check(coef_rsp_data[1] === (r.write ? r.data : '0), "row response, minimal build");
         end
       end
     end
   end
 
   // ENGINES
-  typedef struct {
-    lst_item_t item;
-    int        version;
-  } src_t;
+  // Each engine's items carry the table version they are fitted with
+  item_source_c source          [2];
+  int           gap_percent = 0;
 
-  src_t src_q[2][$];
-  int gap_percent = 0;
+  initial begin
+    source[0] = new(32'h0a11_0001);
+    source[1] = new(32'h0b22_0002);
+  end
 
   always @(negedge clk) begin
     for (int e = 0; e < 2; e++) begin
-      if (src_q[e].size() != 0 && rnd_range(1, 100) > gap_percent) begin
+      lst_item_t item;
+      int        version;
+      source[e].gap_percent = gap_percent;
+      if (source[e].offer(tally.cycle, item, version)) begin
         in_valid[e] <= 1'b1;
-        in[e]       <= src_q[e][0].item;
+        in[e]       <= item;
       end else begin
         in_valid[e] <= 1'b0;
       end
     end
   end
 
-  // EXPECTED OUTPUT
-  typedef struct {
-    lst_item_t item;
-    bit        drop;
-  } exp_t;
+  function automatic bit sources_empty();
+    return source[0].size() == 0 && source[1].size() == 0;
+  endfunction
 
-  exp_t exp_q0[$];
-  exp_t exp_q1[$];
-  int taken = 0;
-  int drops_seen = 0;
-  int kept_seen = 0;
+  // EXPECTED OUTPUT
+  item_checker_c out_check      [DUTS];
+  int            taken = 0;
+  int            drops_seen = 0;
+  int            kept_seen = 0;
+
+  initial begin
+    out_check[0] = new("default build", tally);
+    out_check[1] = new("minimal build", tally);
+  end
 
   always @(posedge clk) begin
-    if (!rst_n && in_valid != '0) check(in_ready == '0, "nothing taken in reset");
+    if (!rst_n && in_valid != '0) tally.check(in_ready == '0, "nothing taken in reset");
     if (rst_n) begin
-      check(in_ready[0] == in_ready[1], "both builds grant alike");
-      check(in_valid == '0 || $onehot(in_ready[0]), "one item taken per cycle");
+      tally.check(in_ready[0] == in_ready[1], "both builds grant alike");
+      tally.check(in_valid == '0 || $onehot(in_ready[0]), "one item taken per cycle");
       for (int e = 0; e < 2; e++) begin
         if (in_valid[e] && in_ready[0][e]) begin
-          src_t s;
-          exp_t x;
-          exp_t y;
-          s = src_q[e].pop_front();
+          lst_item_t item;
+          lst_item_t x;
+          lst_item_t y;
+          int        version;
+          bit        cut;
+          source[e].take(item, version);
           taken++;
-          x.item = '0;
-          x.item.kind = s.item.kind;
-          x.drop = 1'b0;
-          if (s.item.kind == ITEM_CAND) begin
+          x = '0;
+          x.kind = item.kind;
+          cut = 1'b0;
+          if (item.kind == ITEM_CAND) begin
             lst_par_t fitted;
             int       chi2;
-            bit       cut;
-            fit_model(s.item.cand, tab_of[s.version], fitted, chi2, cut);
-            x.item.cand = s.item.cand;
-            x.item.cand.par = fitted;
-            x.item.cand.chi2 = 16'(chi2);
-            x.drop = cut;
+            fit_model(item.cand, tab_of[version], fitted, chi2, cut);
+            x.cand = item.cand;
+            x.cand.par = fitted;
+            x.cand.chi2 = 16'(chi2);
           end else begin
-            x.item.mark = s.item.mark;
-            x.item.cand.engine = 1'(e);
+            x.mark = item.mark;
+            x.cand.engine = 1'(e);
           end
           y = x;
-          y.drop = 1'b0;
-          if (s.item.kind == ITEM_CAND) y.item.cand = s.item.cand;
-          exp_q0.push_back(x);
-          exp_q1.push_back(y);
+          if (item.kind == ITEM_CAND) y.cand = item.cand;
+          out_check[0].expect_item(x, cut);
+          out_check[1].expect_item(y);
         end
       end
     end
   end
 
-  function automatic string show(input lst_item_t it);
-    if (it.kind != ITEM_CAND) return $sformatf("marker %0d tag %0d", it.kind, it.mark.ctx.tag);
-    return $sformatf(
-        "e%0d seed %0d par %0d %0d %0d %0d chi2 %0d",
-        it.cand.engine,
-        it.cand.seed_idx,
-        it.cand.par.curv,
-        it.cand.par.phi0,
-        it.cand.par.z0,
-        it.cand.par.tanl,
-        it.cand.chi2
-    );
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n) begin
-      if (out_valid[0] || chi_drop[0]) begin
-        if (exp_q0.size() == 0) begin
-          check(1'b0, "unexpected output");
-        end else begin
-          exp_t x;
-          x = exp_q0.pop_front();
-          check(chi_drop[0] == x.drop, $sformatf("cut of %s", show(x.item)));
-          if (out_valid[0]) begin
-            check(out[0] === x.item, $sformatf("got %s, expected %s", show(out[0]), show(x.item)));
-          end
-          if (x.item.kind == ITEM_CAND) begin
-            if (x.drop) drops_seen++;
-            else kept_seen++;
-          end
+      lst_item_t x;
+      bit        drop;
+      if (out_check[0].observe(out_valid[0], out[0], chi_drop[0], x, drop)) begin
+        if (x.kind == ITEM_CAND) begin
+          if (drop) drops_seen++;
+          else kept_seen++;
         end
       end
-      check(!chi_drop[1], "no cut without the fitter");
-      if (out_valid[1]) begin
-        if (exp_q1.size() == 0) begin
-          check(1'b0, "unexpected output, minimal build");
-        end else begin
-          exp_t y;
-          y = exp_q1.pop_front();
-          check(out[1] === y.item, $sformatf(
-                "minimal build: got %s, expected %s", show(out[1]), show(y.item)));
-        end
-      end
+      tally.check(!chi_drop[1], "no cut without the fitter");
+      void'(out_check[1].observe(out_valid[1], out[1], 1'b0, x, drop));
     end
   end
 
@@ -447,32 +388,32 @@ module tb_fit;
     c          = '0;
     c.engine   = engine;
     c.seed_idx = cnt_t'(seed);
-    c.road     = 7'(rnd());
-    c.ka       = bin_t'(rnd());
-    c.kb       = bin_t'(rnd());
-    c.kc       = bin_t'(rnd());
-    for (int j = 0; j < 4; j++) p[j] = wide ? rnd_signed(18) : rnd_signed(12);
+    c.road     = 7'(rng.next());
+    c.ka       = bin_t'(rng.next());
+    c.kb       = bin_t'(rng.next());
+    c.kc       = bin_t'(rng.next());
+    for (int j = 0; j < 4; j++) p[j] = wide ? rng.signed_bits(18) : rng.signed_bits(12);
     if (!wide) begin
-      p[1] = longint'(rnd_range(0, 8000));
-      p[2] = rnd_signed(11);
-      p[3] = rnd_signed(13);
+      p[1] = longint'(rng.range(0, 8000));
+      p[2] = rng.signed_bits(11);
+      p[3] = rng.signed_bits(13);
     end
     c.par.curv = par_t'(p[0]);
     c.par.phi0 = par_t'(p[1]);
     c.par.z0 = par_t'(p[2]);
     c.par.tanl = par_t'(p[3]);
     c.mask = engine ? 6'b000111 : 6'b111000;
-    c.mask = c.mask | 6'(rnd());
+    c.mask = c.mask | 6'(rng.next());
     for (int l = 0; l < LAYERS; l++) begin
-      c.id[l] = hit_id_t'(rnd());
+      c.id[l] = hit_id_t'(rng.next());
       if (wide) begin
-        c.phi[l] = phi_t'(rnd());
-        c.z[l]   = z_t'(rnd());
+        c.phi[l] = phi_t'(rng.next());
+        c.z[l]   = z_t'(rng.next());
       end else begin
         // near the prediction, so that the fit has something to do
-        longint phi = pred_phi(t.pred[l], p) + rnd_signed(7);
+        longint phi = pred_phi(t.pred[l], p) + rng.signed_bits(7);
         c.phi[l] = phi_t'((phi < 0) ? 0 : (phi > 65535) ? 65535 : phi);
-        c.z[l]   = z_t'(sat(pred_z(t.pred[l], p) + rnd_signed(6), Z_W));
+        c.z[l]   = z_t'(sat(pred_z(t.pred[l], p) + rng.signed_bits(6), Z_W));
       end
     end
     return c;
@@ -483,10 +424,12 @@ module tb_fit;
     lst_item_t it;
     int        count[2];
     // an engine starts the next event only when both have ended this one
-    while (src_q[0].size() != 0 || src_q[1].size() != 0) @(negedge clk);
+    while (!sources_empty()) @(negedge clk);
     count[0] = cands_a;
     count[1] = cands_b;
-    mark = lst_mark_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+    mark = lst_mark_t'({
+      rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next()
+    });
     mark.ctx.tag = tag_t'(tag_next);
     mark.ctx.version = ver_t'(version_now);
     tag_next++;
@@ -494,25 +437,34 @@ module tb_fit;
       it = '0;
       it.kind = ITEM_START;
       it.mark = mark;
-      src_q[e].push_back('{it, version_now});
+      source[e].push(it, version_now);
       for (int k = 0; k < count[e]; k++) begin
         it = '0;
         it.kind = ITEM_CAND;
         it.cand = rand_cand(1'(e), k, tab_of[version_now], wide);
-        src_q[e].push_back('{it, version_now});
+        source[e].push(it, version_now);
       end
       it = '0;
       it.kind = ITEM_END;
-      it.mark = lst_mark_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      it.mark = lst_mark_t'({
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next()
+      });
       it.mark.ctx = mark.ctx;
-      src_q[e].push_back('{it, version_now});
+      source[e].push(it, version_now);
       items_offered += count[e] + 2;
     end
   endtask
 
   // A commit: the next event carries the new version and the shadow holds its table
   task automatic commit(input lst_fit_tab_t t);
-    while (src_q[0].size() != 0 || src_q[1].size() != 0) @(negedge clk);
+    while (!sources_empty()) @(negedge clk);
     version_now++;
     tab_of[version_now] = t;
     tab_shadow = t;
@@ -520,8 +472,7 @@ module tb_fit;
   endtask
 
   task automatic wait_idle();
-    while (src_q[0].size() != 0 || src_q[1].size() != 0 || exp_q0.size() != 0
-           || exp_q1.size() != 0) begin
+    while (!sources_empty() || out_check[0].pending() != 0 || out_check[1].pending() != 0) begin
       @(negedge clk);
     end
     repeat (4) @(negedge clk);
@@ -537,8 +488,8 @@ module tb_fit;
     for (int j = 0; j < 4; j++) for (int i = 0; i < FIT_INPUTS; i++) coef_mem[b][s][j][i] = 0;
 
     repeat (3) @(negedge clk);
-    check(out_valid == '0 && chi_drop == '0 && coef_rsp_valid == '0, "outputs low in reset");
-    check(in_ready[0] == '0, "nothing taken in reset");
+    tally.check(out_valid == '0 && chi_drop == '0 && coef_rsp_valid == '0, "outputs low in reset");
+    tally.check(in_ready[0] == '0, "nothing taken in reset");
 
     // a row write in the first cycle after reset
     @(negedge clk);
@@ -561,68 +512,68 @@ module tb_fit;
     @(negedge clk);
     tab_force = 1'b0;
     @(negedge clk);
-    check(tab_version[0] == 8'd1 && tab_version[1] == 8'd1, "forced table version");
+    tally.check(tab_version[0] == 8'd1 && tab_version[1] == 8'd1, "forced table version");
 
     // both engines offer a candidate every cycle
     first_taken = taken;
-    first_cycle = cycle;
-    for (int k = 0; k < 8; k++) run_event(rnd_range(10, 30), rnd_range(10, 30), 1'b0);
+    first_cycle = tally.cycle;
+    for (int k = 0; k < 8; k++) run_event(rng.range(10, 30), rng.range(10, 30), 1'b0);
     wait_idle();
-    $display("rate: %0d items taken in %0d cycles", taken - first_taken, cycle - first_cycle);
+    $display("rate: %0d items taken in %0d cycles", taken - first_taken, tally.cycle - first_cycle);
 
     // bank 1 is written while bank 0 works, then a commit swaps to it
     fork
       begin
-        for (int k = 0; k < 12; k++) run_event(rnd_range(0, 20), rnd_range(0, 20), 1'b0);
+        for (int k = 0; k < 12; k++) run_event(rng.range(0, 20), rng.range(0, 20), 1'b0);
       end
       write_bank(1'b1, 0);
     join
     commit(rand_tab(1'b1, 1'b0, 1'b0));
-    for (int k = 0; k < 6; k++) run_event(rnd_range(5, 20), rnd_range(5, 20), 1'b0);
+    for (int k = 0; k < 6; k++) run_event(rng.range(5, 20), rng.range(5, 20), 1'b0);
     wait_idle();
 
     // bank 0 again, with random gaps on both engines
     gap_percent = 30;
     fork
       begin
-        for (int k = 0; k < 10; k++) run_event(rnd_range(0, 20), rnd_range(0, 20), 1'b0);
+        for (int k = 0; k < 10; k++) run_event(rng.range(0, 20), rng.range(0, 20), 1'b0);
       end
       write_bank(1'b0, 0);
     join
     commit(rand_tab(1'b0, 1'b0, 1'b0));
-    for (int k = 0; k < 6; k++) run_event(rnd_range(0, 20), rnd_range(0, 20), 1'b0);
+    for (int k = 0; k < 6; k++) run_event(rng.range(0, 20), rng.range(0, 20), 1'b0);
 
     // a commit without the bank bit keeps the coefficients
     commit(rand_tab(1'b0, 1'b0, 1'b0));
-    for (int k = 0; k < 6; k++) run_event(rnd_range(0, 20), rnd_range(0, 20), 1'b0);
+    for (int k = 0; k < 6; k++) run_event(rng.range(0, 20), rng.range(0, 20), 1'b0);
     gap_percent = 0;
     wait_idle();
 
     // full-range values, saturation everywhere
     write_bank(1'b1, 1);
     commit(rand_tab(1'b1, 1'b1, 1'b1));
-    for (int k = 0; k < 10; k++) run_event(rnd_range(10, 30), rnd_range(10, 30), 1'b1);
+    for (int k = 0; k < 10; k++) run_event(rng.range(10, 30), rng.range(10, 30), 1'b1);
     commit(rand_tab(1'b1, 1'b1, 1'b0));
-    for (int k = 0; k < 10; k++) run_event(rnd_range(10, 30), rnd_range(10, 30), 1'b1);
+    for (int k = 0; k < 10; k++) run_event(rng.range(10, 30), rng.range(10, 30), 1'b1);
     wait_idle();
 
     // saturated residuals into a fit that does not saturate
     write_bank(1'b0, 2);
     commit(rand_tab(1'b0, 1'b0, 1'b1));
-    for (int k = 0; k < 10; k++) run_event(rnd_range(10, 30), rnd_range(10, 30), 1'b1);
+    for (int k = 0; k < 10; k++) run_event(rng.range(10, 30), rng.range(10, 30), 1'b1);
     wait_idle();
 
     // back to small values on the wide coefficients, several quick commits
     for (int k = 0; k < 8; k++) begin
       commit(rand_tab(1'b1, 1'b0, 1'b0));
-      run_event(rnd_range(0, 10), rnd_range(0, 10), 1'b0);
+      run_event(rng.range(0, 10), rng.range(0, 10), 1'b0);
     end
     wait_idle();
 
-    check(drops_seen > 50 && kept_seen > 50, $sformatf(
-          "cut exercised: %0d dropped, %0d kept", drops_seen, kept_seen));
-    check(worst_lsb_x100 <= 100, $sformatf(
-          "fitted parameters within one LSB of double: worst %0d/100", worst_lsb_x100));
+    tally.check(drops_seen > 50 && kept_seen > 50, $sformatf(
+                "cut exercised: %0d dropped, %0d kept", drops_seen, kept_seen));
+    tally.check(worst_lsb_x100 <= 100, $sformatf(
+                "fitted parameters within one LSB of double: worst %0d/100", worst_lsb_x100));
     $display("fit: %0d candidates kept, %0d cut, %0d parameters against double, worst %0d/100 LSB",
              kept_seen, drops_seen, checked_double, worst_lsb_x100);
 
@@ -631,11 +582,11 @@ module tb_fit;
     repeat (20) @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
-    check(out_valid == '0 && chi_drop == '0, "outputs low in reset");
-    src_q[0].delete();
-    src_q[1].delete();
-    exp_q0.delete();
-    exp_q1.delete();
+    tally.check(out_valid == '0 && chi_drop == '0, "outputs low in reset");
+    source[0].clear();
+    source[1].clear();
+    out_check[0].clear();
+    out_check[1].clear();
     rsp_q.delete();
     version_now = 0;
     tab_shadow = '0;
@@ -645,11 +596,9 @@ module tb_fit;
     @(negedge clk);
     rst_n = 1'b1;
     wait_idle();
-    check(tab_version[0] == 8'd0, "table version 0 after reset");
+    tally.check(tab_version[0] == 8'd0, "table version 0 after reset");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "fit test failed");
-    $finish;
+    tally.finish("fit test");
   end
 
 endmodule
