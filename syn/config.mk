@@ -15,7 +15,7 @@ LST_UNIT_FILES_pse     = engine/lst_pse.sv
 LST_UNIT_FILES_expand  = engine/lst_expand_plan.sv engine/lst_expand_hits.sv \
                          engine/lst_expand_trip.sv engine/lst_expand.sv
 LST_UNIT_FILES_project = engine/lst_project.sv
-LST_UNIT_FILES_store   = store/lst_store.sv
+LST_UNIT_FILES_store   = store/lst_store_reader.sv store/lst_store.sv
 
 export PLATFORM = asap7
 

@@ -1,8 +1,9 @@
-// Layout top of lst_store at the reduced layout size, with the seed list.
+// Layout top of lst_store at the reduced layout size, with the seed list and N + 1 readers.
 module lst_store_layout
   import lst_pkg::*;
 #(
-    localparam lst_cfg_t CFG = CFG_LAYOUT
+    localparam lst_cfg_t    CFG     = CFG_LAYOUT,
+    localparam int unsigned READERS = CFG.lanes + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,22 +19,24 @@ module lst_store_layout
     output logic [CFG.bin_count-1:0] bitmap,
     output cnt_t                     count,
 
-    input  logic       [1:0] rd_req_valid,
-    output logic       [1:0] rd_req_ready,
-    input  lst_rdreq_t [1:0] rd_req,
-    output logic       [1:0] rd_rsp_valid,
-    input  logic       [1:0] rd_rsp_ready,
-    output lst_rdrsp_t [1:0] rd_rsp,
+    input  logic       [READERS-1:0] rd_req_valid,
+    output logic       [READERS-1:0] rd_req_ready,
+    input  lst_rdreq_t [READERS-1:0] rd_req,
+    output logic       [READERS-1:0] rd_rsp_valid,
+    input  logic       [READERS-1:0] rd_rsp_ready,
+    output lst_rdrsp_t [READERS-1:0] rd_rsp,
 
     input  logic     seed_rd_en,
     input  hit_id_t  seed_rd_idx,
     output lst_hit_t seed_rd_hit
 );
 
-  // The seed-list build is the larger of the two store variants
+  // With the seed list and N + 1 readers this store covers every store of
+  // the top level
   lst_store #(
       .CFG      (CFG),
-      .SEED_LIST(1'b1)
+      .SEED_LIST(1'b1),
+      .READERS  (READERS)
   ) u_store (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -45,15 +45,6 @@ module lst_store
   localparam int unsigned BANK_BINS = BINS / 2;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned SPARE_W = WORD_W - ID_W - $bits(lst_hit_t);
-  localparam int unsigned REQ_DEPTH = 4;
-  localparam int unsigned SEG_DEPTH = 4;  // covers the four-cycle request to response latency
-  localparam int unsigned CHAIN_DEPTH = 2;
-  localparam int unsigned DATA_DEPTH = 4;
-  localparam int unsigned REQ_CW = $clog2(REQ_DEPTH + 1);
-  localparam int unsigned SEG_CW = $clog2(SEG_DEPTH + 1);
-  localparam int unsigned CHAIN_CW = $clog2(CHAIN_DEPTH + 1);
-  localparam int unsigned DATA_CW = $clog2(DATA_DEPTH + 1);
-
   typedef logic [IW-1:0] index_t;  // hit address inside a bank
   typedef logic [BW-1:0] bin_index_t;
   typedef logic [BW-2:0] row_t;  // bin inside its parity bank
@@ -63,23 +54,6 @@ module lst_store
     hit_id_t            next;
     lst_hit_t           hit;
   } word_t;
-
-  // one bin of one request, as seen by its bank
-  typedef struct packed {
-    index_t head;
-    index_t remain;  // hits after the head
-  } chain_t;
-
-  // bin order of one request, as seen by the response merge
-  typedef struct packed {
-    logic first_bank;
-    logic two_bins;
-  } segment_t;
-
-  typedef struct packed {
-    lst_hit_t hit;
-    logic     chain_last;
-  } data_t;
 
   // FILL DECODE
   bin_index_t fill_bin;
@@ -158,29 +132,25 @@ module lst_store
   logic [1:0] read_en;  // per bank
   index_t [1:0] read_addr;
   logic [1:0] read_last;
-  logic [1:0] read_valid_q;  // a word of the processing buffer is on the RAM output
-  logic [1:0] read_owner_q;
+  logic [1:0][READERS-1:0] read_grant_q;  // whose word is on the RAM output
   logic [1:0] read_last_q;
   logic [1:0] read_buf_q;
   word_t [1:0] read_word;
   word_t [1:0][1:0] bank_rdata;  // per buffer and bank
+  lst_hit_t [1:0] read_hit;
+  hit_id_t [1:0] read_next;
 
   logic [1:0][READERS-1:0] bank_req;
   logic [1:0][READERS-1:0] bank_grant;
 
-  logic [READERS-1:0][1:0] chain_valid;
-  logic [READERS-1:0][1:0] chain_ready;
-  logic [READERS-1:0][1:0] chain_push;
-  logic [READERS-1:0][1:0] chain_pop;
-  chain_t [READERS-1:0][1:0] chain_in;
-  chain_t [READERS-1:0][1:0] chain_out;
-  index_t [READERS-1:0][1:0] cur_addr;
-  index_t [READERS-1:0][1:0] cur_remain;
-  logic [READERS-1:0][1:0] fresh;  // this reader's word is on the RAM output
-
-  logic [READERS-1:0][1:0] data_valid;
-  logic [READERS-1:0][1:0] data_pop;
-  data_t [READERS-1:0][1:0] data_out;
+  row_t [READERS-1:0][1:0] lookup_row;
+  index_t [READERS-1:0][1:0] lookup_head;
+  index_t [READERS-1:0][1:0] lookup_remain;
+  logic [READERS-1:0][1:0] reader_req;
+  logic [READERS-1:0][1:0] reader_grant;
+  index_t [READERS-1:0][1:0] reader_addr;
+  logic [READERS-1:0][1:0] reader_last;
+  logic [READERS-1:0][1:0] fresh;
 
   // HIT BANKS
   // The fill writes one buffer while the readers use the other, so each
@@ -209,38 +179,70 @@ module lst_store
     end
   end
 
+  // PROCESSING BUFFER TABLES
+  // The buffer is selected once per bank, so each reader's lookup is a row
+  // mux of a single table.
+  index_t proc_head  [2][BANK_BINS];
+  index_t proc_remain[2][BANK_BINS];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int row = 0; row < int'(BANK_BINS); row++) begin
+        proc_head[p][row]   = head_q[proc_buf][p][row];
+        proc_remain[p][row] = remain_tab[proc_buf][p][row];
+      end
+    end
+  end
+
   // BANK ARBITRATION AND CHAIN READS
   // The next pointer goes from the RAM output through the buffer, pointer
   // and grant muxes straight back to the RAM address, so a bank follows a
-  // chain at one hit per cycle.
+  // chain at one hit per cycle. The grant depends on flops only.
   for (genvar p = 0; p < 2; p++) begin : g_port
-    lst_rr_arb #(
-        .N(READERS)
-    ) u_arb (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .req  (bank_req[p]),
-        .take (1'b1),
-        .grant(bank_grant[p])
-    );
+    for (genvar r = 0; r < READERS; r++) begin : g_req
+      assign bank_req[p][r]     = reader_req[r][p];
+      assign reader_grant[r][p] = bank_grant[p][r];
+      assign fresh[r][p]        = read_grant_q[p][r];
+    end
+
+    if (READERS > 1) begin : g_arb
+      lst_rr_arb #(
+          .N(READERS)
+      ) u_arb (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (bank_req[p]),
+          .take (1'b1),
+          .grant(bank_grant[p])
+      );
+    end else begin : g_single
+      assign bank_grant[p] = bank_req[p];
+    end
+
+    always_comb begin
+      read_addr[p] = '0;
+      read_last[p] = 1'b0;
+      for (int r = 0; r < int'(READERS); r++) begin
+        read_addr[p] = read_addr[p] | ({IW{bank_grant[p][r]}} & reader_addr[r][p]);
+        read_last[p] = read_last[p] | (bank_grant[p][r] & reader_last[r][p]);
+      end
+    end
 
     assign read_en[p]   = |bank_grant[p];
-    assign read_addr[p] = bank_grant[p][1] ? cur_addr[1][p] : cur_addr[0][p];
-    assign read_last[p] = bank_grant[p][1] ? (cur_remain[1][p] == '0) : (cur_remain[0][p] == '0);
     assign read_word[p] = read_buf_q[p] ? bank_rdata[1][p] : bank_rdata[0][p];
+    assign read_hit[p]  = read_word[p].hit;
+    assign read_next[p] = read_word[p].next;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_valid_q[p] <= 1'b0;
-        read_owner_q[p] <= 1'b0;
+        read_grant_q[p] <= '0;
         read_last_q[p]  <= 1'b0;
         read_buf_q[p]   <= 1'b0;
       end else begin
-        read_valid_q[p] <= read_en[p] && !rd_flush;
+        read_grant_q[p] <= rd_flush ? '0 : bank_grant[p];
         if (read_en[p]) begin
-          read_owner_q[p] <= bank_grant[p][1];
-          read_last_q[p]  <= read_last[p];
-          read_buf_q[p]   <= proc_buf;
+          read_last_q[p] <= read_last[p];
+          read_buf_q[p]  <= proc_buf;
         end
       end
     end
@@ -248,201 +250,37 @@ module lst_store
 
   // READERS
   for (genvar r = 0; r < READERS; r++) begin : g_reader
-    req_t                    req_out;
-    logic                    req_valid;
-    logic                    req_pop;
-    // fill levels of the request and segment queues are not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic       [REQ_CW-1:0] req_count;
-    logic       [SEG_CW-1:0] seg_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-    bin_index_t              bin_k;
-    bin_index_t              bin_km1;
-    logic       [       1:0] need;  // per bank
-    logic                    dispatch;
+    for (genvar p = 0; p < 2; p++) begin : g_lookup
+      assign lookup_head[r][p]   = proc_head[p][lookup_row[r][p]];
+      assign lookup_remain[r][p] = proc_remain[p][lookup_row[r][p]];
+    end
 
-    segment_t                seg_in;
-    segment_t                seg_out;
-    logic                    seg_ready;
-    logic                    seg_valid;
-    logic                    seg_push;
-    logic                    seg_pop;
-
-    logic                    phase_q;  // 1 while the second bin of a request drains
-    logic                    out_bank;
-    data_t                   out_data;
-    logic                    out_take;
-
-    // REQUEST QUEUE
-    // A request accepted in a flush cycle is dropped with the rest.
-    lst_fifo #(
-        .T    (req_t),
-        .DEPTH(REQ_DEPTH)
-    ) u_req_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (rd_flush),
-        .in_valid (rd_req_valid[r]),
-        .in_ready (rd_req_ready[r]),
-        .in_data  (rd_req[r]),
-        .out_valid(req_valid),
-        .out_ready(req_pop),
-        .out_data (req_out),
-        .count    (req_count)
+    lst_store_reader #(
+        .CFG  (CFG),
+        .req_t(req_t),
+        .rsp_t(rsp_t)
+    ) u_reader (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (rd_flush),
+        .req_valid    (rd_req_valid[r]),
+        .req_ready    (rd_req_ready[r]),
+        .req          (rd_req[r]),
+        .rsp_valid    (rd_rsp_valid[r]),
+        .rsp_ready    (rd_rsp_ready[r]),
+        .rsp          (rd_rsp[r]),
+        .lookup_row   (lookup_row[r]),
+        .lookup_head  (lookup_head[r]),
+        .lookup_remain(lookup_remain[r]),
+        .bank_req     (reader_req[r]),
+        .grant        (reader_grant[r]),
+        .read_addr    (reader_addr[r]),
+        .read_last    (reader_last[r]),
+        .fresh        (fresh[r]),
+        .read_hit     (read_hit),
+        .read_next    (read_next),
+        .read_end     (read_last_q)
     );
-
-    // DISPATCH
-    // Bins K and K-1 always fall in different banks.
-    assign bin_k   = bin_index_t'(req_out.bin);
-    assign bin_km1 = bin_k - 1'b1;
-
-    for (genvar p = 0; p < 2; p++) begin : g_need
-      row_t row;
-
-      assign need[p] = (req_out.rd_k && (bin_k[0] == 1'(p)))
-                    || (req_out.rd_km1 && (bin_km1[0] == 1'(p)));
-      assign row = (bin_k[0] == 1'(p)) ? bin_k[BW-1:1] : bin_km1[BW-1:1];
-
-      assign chain_in[r][p].head = head_q[proc_buf][p][row];
-      assign chain_in[r][p].remain = remain_tab[proc_buf][p][row];
-      assign chain_push[r][p] = dispatch && need[p];
-    end
-
-    assign dispatch = req_valid && seg_ready
-                   && (!need[0] || chain_ready[r][0])
-                   && (!need[1] || chain_ready[r][1]);
-    assign req_pop = dispatch;
-
-    assign seg_in.first_bank = req_out.rd_km1 ? bin_km1[0] : bin_k[0];
-    assign seg_in.two_bins = req_out.rd_k && req_out.rd_km1;
-    assign seg_push = dispatch && (need != '0);
-
-    lst_fifo #(
-        .T    (segment_t),
-        .DEPTH(SEG_DEPTH)
-    ) u_seg_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (rd_flush),
-        .in_valid (seg_push),
-        .in_ready (seg_ready),
-        .in_data  (seg_in),
-        .out_valid(seg_valid),
-        .out_ready(seg_pop),
-        .out_data (seg_out),
-        .count    (seg_count)
-    );
-
-    // CHAINS PER BANK
-    for (genvar p = 0; p < 2; p++) begin : g_chain
-      logic                  started_q;
-      index_t                pointer_q;
-      index_t                remain_q;
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic   [CHAIN_CW-1:0] chain_count;  // not needed
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic                  data_room;
-      logic   [ DATA_CW-1:0] data_count;
-      logic   [   DATA_CW:0] data_used;
-      data_t                 data_in;
-
-      lst_fifo #(
-          .T    (chain_t),
-          .DEPTH(CHAIN_DEPTH)
-      ) u_chain_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (rd_flush),
-          .in_valid (chain_push[r][p]),
-          .in_ready (chain_ready[r][p]),
-          .in_data  (chain_in[r][p]),
-          .out_valid(chain_valid[r][p]),
-          .out_ready(chain_pop[r][p]),
-          .out_data (chain_out[r][p]),
-          .count    (chain_count)
-      );
-
-      assign fresh[r][p]      = read_valid_q[p] && (read_owner_q[p] == 1'(r));
-      assign cur_remain[r][p] = started_q ? remain_q : chain_out[r][p].remain;
-
-      always_comb begin
-        if (!started_q) begin
-          cur_addr[r][p] = chain_out[r][p].head;
-        end else if (fresh[r][p]) begin
-          cur_addr[r][p] = index_t'(read_word[p].next);
-        end else begin
-          cur_addr[r][p] = pointer_q;
-        end
-      end
-
-      // Credit counts the word on the RAM output, so the grant never
-      // depends on the consumer's ready in the same cycle.
-      assign data_used       = (DATA_CW + 1)'(data_count) + (DATA_CW + 1)'(fresh[r][p]);
-      assign bank_req[p][r]  = chain_valid[r][p] && (data_used < (DATA_CW + 1)'(DATA_DEPTH));
-      assign chain_pop[r][p] = bank_grant[p][r] && (cur_remain[r][p] == '0);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          started_q <= 1'b0;
-          pointer_q <= '0;
-          remain_q  <= '0;
-        end else if (rd_flush) begin
-          started_q <= 1'b0;
-        end else begin
-          if (fresh[r][p]) begin
-            pointer_q <= index_t'(read_word[p].next);
-          end
-          if (bank_grant[p][r]) begin
-            started_q <= (cur_remain[r][p] != '0);
-            remain_q  <= cur_remain[r][p] - 1'b1;
-          end
-        end
-      end
-
-      assign data_in.hit        = read_word[p].hit;
-      assign data_in.chain_last = read_last_q[p];
-
-      lst_fifo #(
-          .T    (data_t),
-          .DEPTH(DATA_DEPTH)
-      ) u_data_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (rd_flush),
-          .in_valid (fresh[r][p]),
-          .in_ready (data_room),
-          .in_data  (data_in),
-          .out_valid(data_valid[r][p]),
-          .out_ready(data_pop[r][p]),
-          .out_data (data_out[r][p]),
-          .count    (data_count)
-      );
-
-      assign data_pop[r][p] = out_take && (out_bank == 1'(p));
-    end
-
-    // RESPONSE MERGE
-    // Bin K-1 drains before bin K. A request's first hit leaves four
-    // cycles after the request is accepted.
-    assign out_bank        = seg_out.first_bank ^ phase_q;
-    assign out_data        = data_out[r][out_bank];
-
-    assign rd_rsp_valid[r] = seg_valid && data_valid[r][out_bank];
-    assign rd_rsp[r].hit   = out_data.hit;
-    assign rd_rsp[r].last  = out_data.chain_last && (phase_q || !seg_out.two_bins);
-
-    assign out_take        = rd_rsp_valid[r] && rd_rsp_ready[r];
-    assign seg_pop         = out_take && rd_rsp[r].last;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        phase_q <= 1'b0;
-      end else if (rd_flush) begin
-        phase_q <= 1'b0;
-      end else if (out_take && out_data.chain_last) begin
-        phase_q <= !rd_rsp[r].last;
-      end
-    end
   end
 
   // SEED LIST
@@ -528,9 +366,6 @@ module lst_store
     a_req_stable : assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[r] && !rd_req_ready[r] && !rd_flush |=>
         rd_flush || (rd_req_valid[r] && $stable(rd_req[r])));
-    a_rsp_stable : assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rsp_valid[r] && !rd_rsp_ready[r] && !rd_flush |=>
-        rd_flush || (rd_rsp_valid[r] && $stable(rd_rsp[r])));
     a_rsp_in_flight : assert property (@(posedge clk) disable iff (!rst_n)
       rd_rsp_valid[r] |-> outstanding_q[r] != '0);
     a_flush_quiet : assert property (@(posedge clk) disable iff (!rst_n)
@@ -539,10 +374,21 @@ module lst_store
       outstanding_q[r] != '0 |-> $stable(proc_buf));
     // verilog_format: on
 
+    // A reader that keeps asking is served within one turn of every other
     for (genvar p = 0; p < 2; p++) begin : g_bank
-      a_data_room :
+      logic [7:0] wait_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_q <= '0;
+        end else begin
+          wait_q <= (bank_req[p][r] && !bank_grant[p][r]) ? wait_q + 1'b1 : '0;
+        end
+      end
+
+      a_turn_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-        fresh[r][p] |-> g_reader[r].g_chain[p].data_room);
+        bank_req[p][r] |-> (wait_q < 8'(READERS)) && ((wait_q != 8'(READERS - 1)) || bank_grant[p][r]));
     end
   end
 

@@ -1,138 +1,134 @@
-// Exactly-once check of the store's bin reads for one tracked hit id.
+// Bin reads of every reader against the documented order of each request.
 module lst_store_check
   import lst_pkg::*;
-(
+#(
+    parameter  lst_cfg_t    CFG     = CFG_FORMAL,
+    parameter  int unsigned READERS = 2,
+    parameter  int unsigned DEPTH   = 8,                      // outstanding requests per reader
+    localparam int unsigned HITS    = CFG.hit_count,
+    localparam int unsigned BW      = $clog2(CFG.bin_count),
+    localparam int unsigned IW      = $clog2(HITS),
+    localparam int unsigned QW      = $clog2(DEPTH + 1)
+) (
     input logic clk,
     input logic rst_n,
 
     // store ports
-    input logic             fill_valid,
-    input lst_fill_t        fill,
-    input logic             clear_valid,
-    input logic             clear_buf,
-    input logic             proc_buf,
-    input logic             rd_flush,
-    input logic       [1:0] rd_req_valid,
-    input logic       [1:0] rd_req_ready,
-    input lst_rdreq_t [1:0] rd_req,
-    input logic       [1:0] rd_rsp_valid,
-    input logic       [1:0] rd_rsp_ready,
-    input lst_rdrsp_t [1:0] rd_rsp,
+    input logic                     proc_buf,
+    input logic                     rd_flush,
+    input logic       [READERS-1:0] rd_req_valid,
+    input logic       [READERS-1:0] rd_req_ready,
+    input lst_rdreq_t [READERS-1:0] rd_req,
+    input logic       [READERS-1:0] rd_rsp_valid,
+    input logic       [READERS-1:0] rd_rsp_ready,
+    input lst_rdrsp_t [READERS-1:0] rd_rsp,
 
-    // the hit id followed, held for the whole run
-    input hit_id_t       track_id,
-    // start following the request accepted in this cycle
-    input logic    [1:0] track_pick,
+    // shadow of every fill and clear
+    input cnt_t     [1:0]           filled,
+    input lst_hit_t [1:0][HITS-1:0] hits,
 
-    output logic [1:0][7:0] outstanding
+    output logic [READERS-1:0][QW-1:0] outstanding
 );
 
-  localparam int unsigned READERS = 2;
+  typedef logic [BW-1:0] bin_index_t;
 
-  // TRACKED HIT PER BUFFER
-  logic     [1:0] held_q;  // the tracked id was filled since the last clear
-  lst_hit_t [1:0] held_hit_q;
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
+    lst_rdreq_t [DEPTH-1:0] queue_q;  // accepted requests without their last hit
+    logic       [   QW-1:0] count_q;
+    logic                   phase_q;  // bin K of a two-bin request is being returned
+    logic                   started_q;  // a hit of the current bin has been returned
+    logic       [   IW-1:0] last_id_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q     <= '0;
-      held_hit_q <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (clear_valid && (clear_buf == 1'(b))) begin
-          held_q[b] <= 1'b0;
+    logic                   req_take;
+    logic                   rsp_take;
+    logic                   pop;
+    lst_rdreq_t             head;
+    logic                   two_bins;
+    bin_index_t             bin;  // the bin being returned
+    logic                   expect_found;
+    logic       [   IW-1:0] expect_id;
+    logic                   expect_oldest;
+    logic                   expect_last;
+    lst_hit_t               expect_hit;
+
+    assign req_take = rd_req_valid[r] && rd_req_ready[r] && !rd_flush;
+    assign rsp_take = rd_rsp_valid[r] && rd_rsp_ready[r];
+    assign pop      = rsp_take && rd_rsp[r].last;
+    assign head     = queue_q[0];
+    assign two_bins = head.rd_k && head.rd_km1;
+    assign bin      = bin_index_t'(head.bin) - bin_index_t'(head.rd_km1 && !phase_q);
+
+    // EXPECTED HIT
+    // The newest hit of the bin first, then each next older one.
+    always_comb begin
+      expect_found  = 1'b0;
+      expect_id     = '0;
+      expect_oldest = 1'b1;
+      for (int i = 0; i < HITS; i++) begin
+        if ((CNT_W'(i) < filled[proc_buf]) && (bin_index_t'(hits[proc_buf][i].bin) == bin)
+            && (!started_q || (IW'(i) < last_id_q))) begin
+          expect_found = 1'b1;
+          expect_id    = IW'(i);
         end
-        if (fill_valid && (fill.buf_sel == 1'(b)) && (fill.id == track_id)) begin
-          held_q[b]         <= 1'b1;
-          held_hit_q[b].id  <= fill.id;
-          held_hit_q[b].bin <= fill.bin;
-          held_hit_q[b].phi <= fill.phi;
-          held_hit_q[b].z   <= fill.z;
+      end
+      for (int i = 0; i < HITS; i++) begin
+        if ((CNT_W'(i) < filled[proc_buf]) && (bin_index_t'(hits[proc_buf][i].bin) == bin)
+            && (IW'(i) < expect_id)) begin
+          expect_oldest = 1'b0;
         end
       end
     end
-  end
 
-  function automatic logic names_bin(input lst_rdreq_t request, input bin_t bin);
-    return (request.rd_k && (request.bin == bin)) || (request.rd_km1 && (request.bin - 1'b1 == bin));
-  endfunction
+    assign expect_hit  = hits[proc_buf][expect_id];
+    assign expect_last = expect_oldest && (phase_q || !two_bins);
 
-  // TRACKED REQUEST PER READER
-  for (genvar r = 0; r < READERS; r++) begin : g_reader
-    logic             req_take;
-    logic             rsp_take;
-    logic             rsp_done;
-    logic             start;
-    logic             in_window;  // this response belongs to the tracked request
-    logic             id_match;
-    logic       [1:0] seen_now;
-    logic             bin_named;
-
-    logic       [7:0] outstanding_q;
-    logic             tracked_q;
-    logic       [7:0] ahead_q;  // requests in front of the tracked one
-    logic             expect_q;
-    logic       [1:0] seen_q;
-    logic             buf_q;
-    lst_rdreq_t       request_q;
-
-    assign req_take       = rd_req_valid[r] && rd_req_ready[r] && !rd_flush;
-    assign rsp_take       = rd_rsp_valid[r] && rd_rsp_ready[r];
-    assign rsp_done       = rsp_take && rd_rsp[r].last;
-    assign start          = req_take && track_pick[r] && !tracked_q;
-    assign in_window      = tracked_q && (ahead_q == '0);
-    assign id_match       = rsp_take && (rd_rsp[r].hit.id == track_id);
-    assign seen_now       = seen_q + 2'(in_window && id_match && (seen_q != 2'd3));
-    assign bin_named      = names_bin(request_q, rd_rsp[r].hit.bin);
-
-    assign outstanding[r] = outstanding_q;
-
+    // REQUEST QUEUE AND PROGRESS
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        outstanding_q <= '0;
-        tracked_q     <= 1'b0;
-        ahead_q       <= '0;
-        expect_q      <= 1'b0;
-        seen_q        <= '0;
-        buf_q         <= 1'b0;
-        request_q     <= '0;
+        queue_q   <= '0;
+        count_q   <= '0;
+        phase_q   <= 1'b0;
+        started_q <= 1'b0;
+        last_id_q <= '0;
       end else if (rd_flush) begin
-        outstanding_q <= '0;
-        tracked_q     <= 1'b0;
-        seen_q        <= '0;
+        count_q   <= '0;
+        phase_q   <= 1'b0;
+        started_q <= 1'b0;
       end else begin
-        outstanding_q <= outstanding_q + 8'(req_take) - 8'(rsp_done);
-
-        if (start) begin
-          tracked_q <= 1'b1;
-          ahead_q   <= outstanding_q - 8'(rsp_done);
-          expect_q  <= held_q[proc_buf] && names_bin(rd_req[r], held_hit_q[proc_buf].bin);
-          seen_q    <= '0;
-          buf_q     <= proc_buf;
-          request_q <= rd_req[r];
-        end else if (tracked_q && rsp_done && (ahead_q != '0)) begin
-          ahead_q <= ahead_q - 1'b1;
-        end else if (in_window && rsp_done) begin
-          tracked_q <= 1'b0;
+        for (int j = 0; j < DEPTH; j++) begin
+          if (pop && (j + 1 < DEPTH)) begin
+            queue_q[j] <= queue_q[j+1];
+          end
+          if (req_take && (QW'(j) == count_q - QW'(pop))) begin
+            queue_q[j] <= rd_req[r];
+          end
         end
+        count_q <= count_q + QW'(req_take) - QW'(pop);
 
-        if (in_window) begin
-          seen_q <= seen_now;
+        if (rsp_take) begin
+          if (rd_rsp[r].last) begin
+            phase_q   <= 1'b0;
+            started_q <= 1'b0;
+          end else if (expect_oldest) begin
+            phase_q   <= 1'b1;
+            started_q <= 1'b0;
+          end else begin
+            started_q <= 1'b1;
+            last_id_q <= rd_rsp[r].hit.id[IW-1:0];
+          end
         end
       end
     end
 
+    assign outstanding[r] = count_q;
+
     // PROPERTIES
-    p_exactly_once :
+    p_response :
     assert property (@(posedge clk)
-      !rst_n || !(in_window && rsp_done) || (seen_now == 2'(expect_q)));
-    p_hit_data :
-    assert property (@(posedge clk)
-      !rst_n || !(in_window && id_match) || (held_q[buf_q] && (rd_rsp[r].hit == held_hit_q[buf_q])));
-    p_bin_named :
-    assert property (@(posedge clk) !rst_n || !(in_window && rsp_take) || bin_named);
-    p_no_stray_response :
-    assert property (@(posedge clk) !rst_n || !rd_rsp_valid[r] || (outstanding_q != '0));
+      !rst_n || !rd_rsp_valid[r] || ((count_q != '0) && expect_found
+        && (rd_rsp[r].hit == expect_hit) && (rd_rsp[r].last == expect_last)));
+    p_queue_room :
+    assert property (@(posedge clk) !rst_n || !req_take || (count_q < QW'(DEPTH)) || pop);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Buffer contents of the store against a shadow of every fill and clear.
+// Buffer contents of the store against the shadow of every fill and clear.
 module lst_store_shape_check
   import lst_pkg::*;
 #(
@@ -12,10 +12,9 @@ module lst_store_shape_check
     input logic clk,
     input logic rst_n,
 
-    input logic      fill_valid,
-    input lst_fill_t fill,
-    input logic      clear_valid,
-    input logic      clear_buf,
+    // shadow of every fill and clear
+    input cnt_t     [1:0]           filled,
+    input lst_hit_t [1:0][HITS-1:0] hits,
 
     // store state, per buffer
     input logic [1:0][BINS-1:0]                 bitmap_state,
@@ -23,38 +22,21 @@ module lst_store_shape_check
     input logic [1:0][BINS-1:0][  IW-1:0]       head_state,    // by bin
     input logic [1:0][BINS-1:0][  IW-1:0]       remain_state,  // by bin
     input logic [1:0][     1:0][HITS-1:0][63:0] word_state,    // by parity bank and id
-    input logic [1:0][HITS-1:0][    63:0]       seed_state,
-
-    output cnt_t [1:0] filled  // hits per buffer since its clear
+    input logic [1:0][HITS-1:0][    63:0]       seed_state
 );
 
-  // SHADOW
-  logic     [1:0][CNT_W-1:0]         shadow_n;
-  logic     [1:0][ HITS-1:0][BW-1:0] shadow_bin;
-  lst_hit_t [1:0][ HITS-1:0]         shadow_hit;
+  logic [1:0][CNT_W-1:0] shadow_n;
+  logic [1:0][HITS-1:0][BW-1:0] shadow_bin;
+  lst_hit_t [1:0][HITS-1:0] shadow_hit;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_n <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        shadow_n[b] <= ((clear_valid && (clear_buf == 1'(b))) ? '0 : shadow_n[b])
-                     + CNT_W'(fill_valid && (fill.buf_sel == 1'(b)));
-      end
+  assign shadow_n   = filled;
+  assign shadow_hit = hits;
+
+  for (genvar b = 0; b < 2; b++) begin : g_shadow
+    for (genvar i = 0; i < HITS; i++) begin : g_hit
+      assign shadow_bin[b][i] = hits[b][i].bin[BW-1:0];
     end
   end
-
-  // Entries at or above the count are never read, so they need no reset.
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      if (fill_valid && (fill.buf_sel == 1'(b))) begin
-        shadow_bin[b][fill.id[IW-1:0]] <= fill.bin[BW-1:0];
-        shadow_hit[b][fill.id[IW-1:0]] <= '{id: fill.id, bin: fill.bin, phi: fill.phi, z: fill.z};
-      end
-    end
-  end
-
-  assign filled = shadow_n;
 
   // PROPERTIES
   for (genvar b = 0; b < 2; b++) begin : g_buf
@@ -66,17 +48,17 @@ module lst_store_shape_check
     for (genvar k = 0; k < BINS; k++) begin : g_bin
       logic             occupied;
       logic [   IW-1:0] newest;
-      logic [CNT_W-1:0] hits;
+      logic [CNT_W-1:0] in_bin;
 
       always_comb begin
         occupied = 1'b0;
         newest   = '0;
-        hits     = '0;
+        in_bin   = '0;
         for (int i = 0; i < HITS; i++) begin
           if ((CNT_W'(i) < shadow_n[b]) && (shadow_bin[b][i] == BW'(k))) begin
             occupied = 1'b1;
             newest   = IW'(i);
-            hits     = hits + 1'b1;
+            in_bin   = in_bin + 1'b1;
           end
         end
       end
@@ -87,7 +69,7 @@ module lst_store_shape_check
       assert property (@(posedge clk) !rst_n || !occupied || (head_state[b][k] == newest));
       p_remain :
       assert property (@(posedge clk)
-        !rst_n || !occupied || (CNT_W'(remain_state[b][k]) == hits - 1'b1));
+        !rst_n || !occupied || (CNT_W'(remain_state[b][k]) == in_bin - 1'b1));
     end
 
     // Hit word and next pointer of every stored id

@@ -4,8 +4,11 @@
 ../../../rtl/common/lst_ram_sp.sv
 ../../../rtl/macro/fakeram7_128x64.sv
 ../../../rtl/macro/fakeram7_64x256.sv
+../../../rtl/store/lst_store_reader.sv
 ../../../rtl/store/lst_store.sv
+../../formal/store/lst_store_shadow.sv
 ../../formal/store/lst_store_check.sv
+../../formal/store/lst_store_reader_inv.sv
 ../../formal/store/lst_store_shape_check.sv
 store_bench.sv
 tb_store.sv

@@ -1,10 +1,12 @@
-// Randomized and directed checks of the hit store at one build size.
+// Randomized and directed checks of the hit store at one build size and reader count.
 module store_bench
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG  = CFG_DEFAULT,
-    parameter string    NAME = "default",
-    parameter int       SEED = 1
+    parameter lst_cfg_t CFG = CFG_DEFAULT,
+    parameter int unsigned READERS = 2,
+    parameter bit READER_INVARIANTS = 1'b0,  // the proof's reader invariants, small sizes only
+    parameter string NAME = "default",
+    parameter int SEED = 1
 ) (
     output int   passed,
     output int   failed,
@@ -14,18 +16,21 @@ module store_bench
   localparam int unsigned BINS = CFG.bin_count;
   localparam int unsigned HITS = CFG.hit_count;
   localparam int unsigned BW = $clog2(BINS);
-  localparam int unsigned WATCHDOG = 400000;
-  localparam int unsigned TRACKED = (HITS < 16) ? HITS : 16;  // hit ids with a checker
+  localparam int unsigned WATCHDOG = 600000;
+  localparam int unsigned QUEUE = 8;  // outstanding requests per reader in the order check
+  localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
 
   // Fill patterns
   localparam int unsigned FILL_RANDOM = 0;  // uniform bins mixed with a dense cluster
   localparam int unsigned FILL_ONE_BIN = 1;
   localparam int unsigned FILL_SPREAD = 2;  // one hit in each of HITS bins, two bins apart
+  localparam int unsigned FILL_ALTERNATE = 3;  // one hit in each of HITS neighbouring bins
 
   // Reader modes
   localparam int unsigned READ_OFF = 0;
   localparam int unsigned READ_RANDOM = 1;
   localparam int unsigned READ_LIST = 2;
+  localparam int unsigned READ_BANK0 = 3;  // random requests on bank 0 alone
 
   typedef struct packed {
     lst_hit_t hit;
@@ -36,33 +41,33 @@ module store_bench
   typedef lst_rdreq_t request_list_t[$];
 
   // DUT SIGNALS
-  logic                          clk = 1'b0;
-  logic                          rst_n;
-  logic                          fill_valid;
-  lst_fill_t                     fill;
-  logic                          clear_valid;
-  logic                          clear_buf;
-  logic                          proc_valid;
-  logic                          proc_buf;
-  logic                          rd_flush;
-  logic       [   BINS-1:0]      bitmap;
-  cnt_t                          count;
-  logic       [        1:0]      rd_req_valid;
-  logic       [        1:0]      rd_req_ready;
-  lst_rdreq_t [        1:0]      rd_req;
-  logic       [        1:0]      rd_rsp_valid;
-  logic       [        1:0]      rd_rsp_ready;
-  lst_rdrsp_t [        1:0]      rd_rsp;
-  logic                          seed_rd_en;
-  hit_id_t                       seed_rd_idx;
-  lst_hit_t                      seed_rd_hit;
-  logic       [TRACKED-1:0][1:0] track_pick;
+  logic                     clk = 1'b0;
+  logic                     rst_n;
+  logic                     fill_valid;
+  lst_fill_t                fill;
+  logic                     clear_valid;
+  logic                     clear_buf;
+  logic                     proc_valid;
+  logic                     proc_buf;
+  logic                     rd_flush;
+  logic       [   BINS-1:0] bitmap;
+  cnt_t                     count;
+  logic       [READERS-1:0] rd_req_valid;
+  logic       [READERS-1:0] rd_req_ready;
+  lst_rdreq_t [READERS-1:0] rd_req;
+  logic       [READERS-1:0] rd_rsp_valid;
+  logic       [READERS-1:0] rd_rsp_ready;
+  lst_rdrsp_t [READERS-1:0] rd_rsp;
+  logic                     seed_rd_en;
+  hit_id_t                  seed_rd_idx;
+  lst_hit_t                 seed_rd_hit;
 
   always #1 clk = ~clk;
 
   lst_store #(
       .CFG      (CFG),
-      .SEED_LIST(1'b1)
+      .SEED_LIST(1'b1),
+      .READERS  (READERS)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -86,9 +91,48 @@ module store_bench
       .seed_rd_hit (seed_rd_hit)
   );
 
-  // BUFFER CONTENTS
+  // SHADOW AND ORDER CHECK
+  cnt_t     [        1:0]              filled;
+  lst_hit_t [        1:0][   HITS-1:0] shadow_hits;
+  logic     [READERS-1:0][QUEUE_W-1:0] outstanding;
+
+  lst_store_shadow #(
+      .CFG(CFG)
+  ) u_shadow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_valid (fill_valid),
+      .fill       (fill),
+      .clear_valid(clear_valid),
+      .clear_buf  (clear_buf),
+      .filled     (filled),
+      .hits       (shadow_hits)
+  );
+
+  lst_store_check #(
+      .CFG    (CFG),
+      .READERS(READERS),
+      .DEPTH  (QUEUE)
+  ) u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .proc_buf    (proc_buf),
+      .rd_flush    (rd_flush),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .filled      (filled),
+      .hits        (shadow_hits),
+      .outstanding (outstanding)
+  );
+
+  // BUFFER CONTENTS AND READER INVARIANTS
   // Checked at the small sizes only, through the flop model of the RAMs,
   // because the unrolled check of a full-size store takes minutes to build.
+  // The reader invariants run in one bench only for the same reason.
   if (HITS * 64 <= 4096) begin : g_shape
     localparam int unsigned IW = $clog2(HITS);
 
@@ -96,7 +140,6 @@ module store_bench
     logic [1:0][     1:0][HITS-1:0][63:0] word_state;
     logic [1:0][BINS-1:0][  IW-1:0]       head_state;
     logic [1:0][BINS-1:0][  IW-1:0]       remain_state;
-    cnt_t [1:0]                           filled;
 
     for (genvar b = 0; b < 2; b++) begin : g_buf
       for (genvar k = 0; k < BINS; k++) begin : g_bin
@@ -116,44 +159,114 @@ module store_bench
     ) u_shape (
         .clk         (clk),
         .rst_n       (rst_n),
-        .fill_valid  (fill_valid),
-        .fill        (fill),
-        .clear_valid (clear_valid),
-        .clear_buf   (clear_buf),
+        .filled      (filled),
+        .hits        (shadow_hits),
         .bitmap_state(u_dut.bitmap_q),
         .hits_state  (u_dut.hits_q),
         .head_state  (head_state),
         .remain_state(remain_state),
         .word_state  (word_state),
-        .seed_state  (seed_state),
-        .filled      (filled)
+        .seed_state  (seed_state)
     );
-  end
 
-  // EXACTLY-ONCE CHECKERS
-  // Each checker follows one hit id through randomly picked requests of both readers.
-  for (genvar h = 0; h < TRACKED; h++) begin : g_track
-    logic [1:0][7:0] outstanding;
-
-    lst_store_check u_check (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .fill_valid  (fill_valid),
-        .fill        (fill),
-        .clear_valid (clear_valid),
-        .clear_buf   (clear_buf),
-        .proc_buf    (proc_buf),
-        .rd_flush    (rd_flush),
-        .rd_req_valid(rd_req_valid),
-        .rd_req_ready(rd_req_ready),
-        .rd_req      (rd_req),
-        .rd_rsp_valid(rd_rsp_valid),
-        .rd_rsp_ready(rd_rsp_ready),
-        .rd_rsp      (rd_rsp),
-        .track_id    (hit_id_t'(h * HITS / TRACKED + h % 3)),
-        .track_pick  (track_pick[h]),
-        .outstanding (outstanding)
-    );
+    for (genvar r = 0; r < (READER_INVARIANTS ? READERS : 0); r++) begin : g_reader
+      lst_store_reader_inv #(
+          .CFG  (CFG),
+          .DEPTH(QUEUE)
+      ) u_inv (
+          .clk(clk),
+          .rst_n(rst_n),
+          .proc_buf(proc_buf),
+          .flush(rd_flush),
+          .filled(filled),
+          .hits(shadow_hits),
+          .requests(u_check.g_reader[r].queue_q),
+          .queue_count(u_check.g_reader[r].count_q),
+          .check_phase(u_check.g_reader[r].phase_q),
+          .check_started(u_check.g_reader[r].started_q),
+          .check_last_id(u_check.g_reader[r].last_id_q),
+          .queue_pop(u_check.g_reader[r].pop),
+          .req_mem({
+            u_dut.g_reader[r].u_reader.u_req_fifo.mem[3],
+            u_dut.g_reader[r].u_reader.u_req_fifo.mem[2],
+            u_dut.g_reader[r].u_reader.u_req_fifo.mem[1],
+            u_dut.g_reader[r].u_reader.u_req_fifo.mem[0]
+          }),
+          .req_rd_ptr(u_dut.g_reader[r].u_reader.u_req_fifo.rd_ptr),
+          .req_wr_ptr(u_dut.g_reader[r].u_reader.u_req_fifo.wr_ptr),
+          .req_count(u_dut.g_reader[r].u_reader.u_req_fifo.count),
+          .seg_mem({
+            u_dut.g_reader[r].u_reader.u_seg_fifo.mem[3],
+            u_dut.g_reader[r].u_reader.u_seg_fifo.mem[2],
+            u_dut.g_reader[r].u_reader.u_seg_fifo.mem[1],
+            u_dut.g_reader[r].u_reader.u_seg_fifo.mem[0]
+          }),
+          .seg_rd_ptr(u_dut.g_reader[r].u_reader.u_seg_fifo.rd_ptr),
+          .seg_wr_ptr(u_dut.g_reader[r].u_reader.u_seg_fifo.wr_ptr),
+          .seg_count(u_dut.g_reader[r].u_reader.u_seg_fifo.count),
+          .phase(u_dut.g_reader[r].u_reader.phase_q),
+          .dispatch(u_dut.g_reader[r].u_reader.dispatch),
+          .need(u_dut.g_reader[r].u_reader.need),
+          .chain_mem({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[1],
+            u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[0],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[1],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[0]
+          }),
+          .chain_rd_ptr({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.rd_ptr,
+            u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.rd_ptr
+          }),
+          .chain_wr_ptr({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.wr_ptr,
+            u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.wr_ptr
+          }),
+          .chain_count({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.count,
+            u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.count
+          }),
+          .started({
+            u_dut.g_reader[r].u_reader.g_chain[1].started_q,
+            u_dut.g_reader[r].u_reader.g_chain[0].started_q
+          }),
+          .pointer({
+            u_dut.g_reader[r].u_reader.g_chain[1].pointer_q,
+            u_dut.g_reader[r].u_reader.g_chain[0].pointer_q
+          }),
+          .remain({
+            u_dut.g_reader[r].u_reader.g_chain[1].remain_q,
+            u_dut.g_reader[r].u_reader.g_chain[0].remain_q
+          }),
+          .data_mem({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.mem[3],
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.mem[2],
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.mem[1],
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.mem[0],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.mem[3],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.mem[2],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.mem[1],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.mem[0]
+          }),
+          .data_rd_ptr({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.rd_ptr,
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.rd_ptr
+          }),
+          .data_wr_ptr({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.wr_ptr,
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.wr_ptr
+          }),
+          .data_count({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_data_fifo.count,
+            u_dut.g_reader[r].u_reader.g_chain[0].u_data_fifo.count
+          }),
+          .grant(u_dut.reader_grant[r]),
+          .fresh(u_dut.fresh[r]),
+          .read_hit(u_dut.read_hit),
+          .read_next(u_dut.read_next),
+          .read_end(u_dut.read_last_q),
+          .read_buf(u_dut.read_buf_q)
+      );
+    end
   end
 
   // RANDOM NUMBERS
@@ -216,9 +329,6 @@ module store_bench
   // CYCLE COUNT AND WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    for (int h = 0; h < TRACKED; h++) begin
-      track_pick[h] <= {chance(20), chance(20)};
-    end
     if (cycle > longint'(WATCHDOG) && !done) begin
       $display("%s: watchdog, no progress after %0d cycles", NAME, cycle);
       failed++;
@@ -227,21 +337,25 @@ module store_bench
   end
 
   // READERS
-  request_list_t req_list         [2];
-  expect_list_t  expect_q         [2];
+  request_list_t req_list[READERS];
+  expect_list_t expect_q[READERS];
 
-  int unsigned   read_mode        [2];
-  int unsigned   req_percent      [2];  // chance of a new request in a cycle
-  int unsigned   rsp_percent      [2];  // chance of rd_rsp_ready in a cycle
-  int            req_left         [2];  // requests still to issue
-  int            occupied         [$];  // bins of the processing buffer with hits
-  longint        rsp_hits         [2];
-  longint        rsp_first        [2];
-  longint        rsp_final        [2];
-  longint        req_first        [2];  // first accepted request
-  longint        checked_hits;
-  longint        checked_requests;
-  longint        requests_done    [2];
+  int unsigned read_mode[READERS];
+  int unsigned req_percent[READERS];  // chance of a new request in a cycle
+  int unsigned rsp_percent[READERS];  // chance of rd_rsp_ready in a cycle
+  int req_left[READERS];  // requests still to issue
+  int occupied[$];  // bins of the processing buffer with hits
+  int occupied_even[$];
+  longint rsp_hits[READERS];
+  longint rsp_first[READERS];
+  longint rsp_final[READERS];
+  longint req_first[READERS];  // first accepted request
+  longint requests_done[READERS];
+  longint bank_hits[2];  // responses by bin parity
+  longint window_first;  // first and last response of any reader
+  longint window_final;
+  longint checked_hits;
+  longint checked_requests;
 
   function automatic lst_rdreq_t random_request();
     lst_rdreq_t request;
@@ -271,7 +385,22 @@ module store_bench
     return request;
   endfunction
 
-  for (genvar r = 0; r < 2; r++) begin : g_reader
+  // One even bin, named either as K or as the K-1 of an odd K
+  function automatic lst_rdreq_t bank0_request();
+    lst_rdreq_t request;
+    int         bin = occupied_even[rnd()%occupied_even.size()];
+    request = '0;
+    if (bin + 1 < int'(BINS) && chance(50)) begin
+      request.bin    = bin_t'(bin + 1);
+      request.rd_km1 = 1'b1;
+    end else begin
+      request.bin  = bin_t'(bin);
+      request.rd_k = 1'b1;
+    end
+    return request;
+  endfunction
+
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
     always @(posedge clk) begin
       if (!rst_n) begin
         rd_req_valid[r] <= 1'b0;
@@ -298,6 +427,9 @@ module store_bench
           if (rsp_hits[r] == 0) rsp_first[r] = cycle;
           rsp_final[r] = cycle;
           rsp_hits[r]++;
+          if (window_first < 0) window_first = cycle;
+          window_final = cycle;
+          bank_hits[rd_rsp[r].hit.bin[0]]++;
           if (rd_rsp[r].last) requests_done[r]++;
           checked_hits++;
           if (rd_rsp[r].last) checked_requests++;
@@ -315,11 +447,11 @@ module store_bench
         if (rd_req_valid[r] && !rd_req_ready[r] && !rd_flush) begin
           // held until accepted
         end else if (read_mode[r] != READ_OFF && req_left[r] > 0 && chance(req_percent[r])) begin
-          if (read_mode[r] == READ_LIST) begin
-            rd_req[r] <= req_list[r].pop_front();
-          end else begin
-            rd_req[r] <= random_request();
-          end
+          case (read_mode[r])
+            READ_LIST:  rd_req[r] <= req_list[r].pop_front();
+            READ_BANK0: rd_req[r] <= bank0_request();
+            default:    rd_req[r] <= random_request();
+          endcase
           rd_req_valid[r] <= 1'b1;
           req_left[r]--;
         end else begin
@@ -353,8 +485,9 @@ module store_bench
   function automatic int pick_bin(input int unsigned mode, input int index, input int bin_arg);
     int bin;
     case (mode)
-      FILL_ONE_BIN: bin = bin_arg;
-      FILL_SPREAD:  bin = (2 * index + bin_arg) % int'(BINS);
+      FILL_ONE_BIN:   bin = bin_arg;
+      FILL_SPREAD:    bin = (2 * index + bin_arg) % int'(BINS);
+      FILL_ALTERNATE: bin = (index + bin_arg) % int'(BINS);
       default: begin
         if (chance(50)) bin = int'(rnd() % BINS);
         else bin = (bin_arg + int'(rnd() % 8)) % int'(BINS);
@@ -412,8 +545,12 @@ module store_bench
     proc_valid = 1'b1;
     proc_buf   = b;
     occupied.delete();
+    occupied_even.delete();
     for (int bin = 0; bin < int'(BINS); bin++) begin
-      if (model_occupied(b, bin)) occupied.push_back(bin);
+      if (model_occupied(b, bin)) begin
+        occupied.push_back(bin);
+        if (bin % 2 == 0) occupied_even.push_back(bin);
+      end
     end
   endtask
 
@@ -431,42 +568,52 @@ module store_bench
     end
   endtask
 
-  task automatic start_readers(input int unsigned mode0, input int n0, input int unsigned mode1,
-                               input int n1, input int unsigned req_pct,
-                               input int unsigned rsp0_pct, input int unsigned rsp1_pct);
+  // Starts the readers as set up in read_mode, req_left and rsp_percent
+  task automatic launch(input int unsigned req_pct);
     @(negedge clk);
-    read_mode[0]   = mode0;
-    read_mode[1]   = mode1;
-    req_left[0]    = n0;
-    req_left[1]    = n1;
-    req_percent[0] = req_pct;
-    req_percent[1] = req_pct;
-    rsp_percent[0] = rsp0_pct;
-    rsp_percent[1] = rsp1_pct;
-    for (int r = 0; r < 2; r++) begin
+    window_first = -1;
+    window_final = -1;
+    bank_hits[0] = 0;
+    bank_hits[1] = 0;
+    for (int r = 0; r < READERS; r++) begin
+      req_percent[r]   = req_pct;
       rsp_hits[r]      = 0;
       req_first[r]     = -1;
       requests_done[r] = 0;
       if (read_mode[r] == READ_RANDOM && occupied.size() == 0) req_left[r] = 0;
+      if (read_mode[r] == READ_BANK0 && occupied_even.size() == 0) req_left[r] = 0;
     end
   endtask
 
+  // Every reader in one mode, each with its own random response stalls
+  task automatic start_all(input int unsigned mode, input int n, input int unsigned req_pct,
+                           input int unsigned rsp_low, input int unsigned rsp_high);
+    for (int r = 0; r < READERS; r++) begin
+      read_mode[r]   = mode;
+      req_left[r]    = n;
+      rsp_percent[r] = rsp_low + rnd() % (rsp_high - rsp_low + 1);
+    end
+    launch(req_pct);
+  endtask
+
+  function automatic bit readers_busy();
+    for (int r = 0; r < READERS; r++) begin
+      if (req_left[r] > 0 || rd_req_valid[r] || expect_q[r].size() > 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic wait_readers();
     @(negedge clk);
-    while (req_left[0] > 0 || req_left[1] > 0 || rd_req_valid != '0
-           || expect_q[0].size() > 0 || expect_q[1].size() > 0) begin
-      @(negedge clk);
-    end
-    read_mode[0] = READ_OFF;
-    read_mode[1] = READ_OFF;
+    while (readers_busy()) @(negedge clk);
+    for (int r = 0; r < READERS; r++) read_mode[r] = READ_OFF;
     idle_cycles(4);
   endtask
 
   task automatic flush_readers();
     @(negedge clk);
     rd_flush = 1'b1;
-    req_left[0] = 0;
-    req_left[1] = 0;
+    for (int r = 0; r < READERS; r++) req_left[r] = 0;
     @(negedge clk);
     rd_flush = 1'b0;
   endtask
@@ -485,6 +632,16 @@ module store_bench
     if (rsp_hits[r] == 0) return 0.0;
     return real'(rsp_hits[r]) / real'(rsp_final[r] - rsp_first[r] + 1);
   endfunction
+
+  function automatic real busy(input int p);
+    if (window_first < 0) return 0.0;
+    return real'(bank_hits[p]) / real'(window_final - window_first + 1);
+  endfunction
+
+  task automatic print_busy(input string what);
+    $display("%s: %s: bank busy %0.3f and %0.3f, reader 0 %0.3f hits per cycle", NAME, what, busy(0
+             ), busy(1), rate(0));
+  endtask
 
   task automatic begin_test(output int errors_before);
     errors_before = errors;
@@ -508,6 +665,16 @@ module store_bench
         req_list[r].push_back('{bin: bin_t'(occupied[i]), rd_k: 1'b1, rd_km1: 1'b0});
       end
     end
+  endtask
+
+  // One reader on a list, the others off
+  task automatic start_one(input int r, input int unsigned rsp_pct);
+    for (int i = 0; i < READERS; i++) begin
+      read_mode[i]   = (i == r) ? READ_LIST : READ_OFF;
+      req_left[i]    = (i == r) ? req_list[r].size() : 0;
+      rsp_percent[i] = rsp_pct;
+    end
+    launch(100);
   endtask
 
   // SEQUENCE
@@ -535,11 +702,11 @@ module store_bench
     done             = 1'b0;
     model_n[0]       = 0;
     model_n[1]       = 0;
-    read_mode[0]     = READ_OFF;
-    read_mode[1]     = READ_OFF;
-    req_left[0]      = 0;
-    req_left[1]      = 0;
-    tag              = $sformatf("(%0d bins, %0d hits)", BINS, HITS);
+    for (int r = 0; r < READERS; r++) begin
+      read_mode[r] = READ_OFF;
+      req_left[r]  = 0;
+    end
+    tag = $sformatf("(%0d bins, %0d hits, %0d readers)", BINS, HITS, READERS);
     $display("%s: lst_store, %s", NAME, tag);
 
     repeat (3) @(negedge clk);
@@ -556,36 +723,37 @@ module store_bench
     stop_processing();
     end_test("empty buffer after reset", mark);
 
-    // Full-rate fill, then both readers with random stalls while the other buffer fills
+    // Full-rate fill, then every reader with random stalls while the other buffer fills
     begin_test(mark);
     fill_buffer(1'b0, HITS, FILL_RANDOM, 40 % BINS, 0, 1'b0);
     start_processing(1'b0);
     check_buffer_state("random fill");
-    start_readers(READ_RANDOM, 300, READ_RANDOM, 300, 60, 100, 50);
+    start_all(READ_RANDOM, 300, 60, 30, 100);
     fork
       fill_buffer(1'b1, HITS, FILL_RANDOM, BINS / 2, 0, 1'b1);
       seed_readback(200, 30);
     join
     wait_readers();
+    print_busy("random requests, random stalls");
     check_buffer_state("random fill after reads");
-    end_test("full-rate fill, chains, both readers, reader 1 stalls", mark);
+    end_test("full-rate fill, chains, every reader, random stalls", mark);
 
     // Swap buffers: the refilled buffer 1 is read, buffer 0 is cleared and reused
     begin_test(mark);
     stop_processing();
     start_processing(1'b1);
     check_buffer_state("buffer 1");
-    start_readers(READ_RANDOM, 300, READ_RANDOM, 300, 80, 40, 100);
+    start_all(READ_RANDOM, 300, 80, 40, 100);
     fill_buffer(1'b0, HITS / 4, FILL_RANDOM, 3, 20, 1'b1);
     wait_readers();
     stop_processing();
     start_processing(1'b0);
     check_buffer_state("buffer 0 reused");
-    start_readers(READ_RANDOM, 200, READ_RANDOM, 200, 100, 70, 70);
+    start_all(READ_RANDOM, 200, 100, 50, 90);
     wait_readers();
-    end_test("bitmap clear on reuse, reader 0 stalls", mark);
+    end_test("bitmap clear on reuse", mark);
 
-    // Every hit of the layer in one bin, read by both readers at once
+    // Every hit of the layer in one bin, read by every reader at once
     for (int corner = 0; corner < 2; corner++) begin
       automatic int bin = (corner == 0) ? int'(BINS) - 1 : 6;
       begin_test(mark);
@@ -594,18 +762,46 @@ module store_bench
       fill_buffer(1'b1, HITS, FILL_ONE_BIN, bin, 0, 1'b0);
       start_processing(1'b1);
       check_buffer_state("one bin");
-      for (int r = 0; r < 2; r++) begin
+      for (int r = 0; r < READERS; r++) begin
         req_list[r].delete();
         req_list[r].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b0});
         if (bin + 1 < int'(BINS)) begin
           req_list[r].push_back('{bin: bin_t'(bin + 1), rd_k: 1'b0, rd_km1: 1'b1});
         end
         req_list[r].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b0});
+        read_mode[r]   = READ_LIST;
+        req_left[r]    = req_list[r].size();
+        rsp_percent[r] = 40 + rnd() % 61;
       end
-      start_readers(READ_LIST, req_list[0].size(), READ_LIST, req_list[1].size(), 100, 90, 60);
+      launch(100);
       wait_readers();
-      end_test($sformatf("%0d hits in bin %0d, both readers", HITS, bin), mark);
+      print_busy($sformatf("%0d hits in bin %0d, random stalls", HITS, bin));
+      end_test($sformatf("%0d hits in bin %0d, every reader", HITS, bin), mark);
     end
+
+    // Every reader on bank 0: full ready first, then random stalls
+    begin_test(mark);
+    stop_processing();
+    clear_buffer(1'b0);
+    fill_buffer(1'b0, HITS / 2, FILL_SPREAD, 0, 0, 1'b0);
+    fill_buffer(1'b0, HITS / 2, FILL_ONE_BIN, 4, 0, 1'b0);
+    start_processing(1'b0);
+    check_buffer_state("bank 0 fill");
+    start_all(READ_BANK0, 60, 100, 100, 100);
+    wait_readers();
+    print_busy("every reader on bank 0");
+    if (busy(0) < 0.95) error("bank 0 below one hit per cycle with every reader on it");
+    if (busy(1) != 0.0) error("bank 1 returned hits to bank 0 requests");
+    for (int r = 0; r < READERS; r++) begin
+      if (rate(r) < 0.9 / READERS) begin
+        error($sformatf(
+              "reader %0d at %0.3f hits per cycle, below its round-robin share", r, rate(r)));
+      end
+    end
+    start_all(READ_BANK0, 100, 90, 20, 100);
+    wait_readers();
+    print_busy("every reader on bank 0, random stalls");
+    end_test("every reader on one bank", mark);
 
     // A full layer, then a clear and a light refill of the same buffer
     begin_test(mark);
@@ -617,7 +813,7 @@ module store_bench
     fill_buffer(1'b1, 3, FILL_ONE_BIN, 7, 0, 1'b1);
     start_processing(1'b0);
     check_buffer_state("refill after a full layer");
-    start_readers(READ_RANDOM, 50, READ_RANDOM, 50, 100, 100, 100);
+    start_all(READ_RANDOM, 50, 100, 100, 100);
     wait_readers();
     end_test("full layer, clear and refill", mark);
 
@@ -628,7 +824,7 @@ module store_bench
     fill_buffer(1'b1, 2, FILL_ONE_BIN, 10, 0, 1'b0);
     start_processing(1'b1);
     check_buffer_state("clear with fill");
-    start_readers(READ_RANDOM, 20, READ_RANDOM, 20, 100, 100, 100);
+    start_all(READ_RANDOM, 20, 100, 100, 100);
     wait_readers();
     end_test("clear and fill in one cycle", mark);
 
@@ -638,14 +834,16 @@ module store_bench
     fill_buffer(1'b0, HITS, FILL_RANDOM, 20, 0, 1'b1);
     start_processing(1'b0);
     for (int round = 0; round < 6; round++) begin
-      start_readers(READ_RANDOM, 1000, READ_RANDOM, 1000, 100, 80, 50);
+      start_all(READ_RANDOM, 1000, 100, 30, 100);
       idle_cycles(20 + int'(rnd() % 40));
       flush_readers();
       @(negedge clk);
       if (rd_rsp_valid != '0) error("response valid after a flush");
-      if (expect_q[0].size() != 0 || expect_q[1].size() != 0) error("flush left expected hits");
+      for (int r = 0; r < READERS; r++) begin
+        if (expect_q[r].size() != 0) error($sformatf("flush left expected hits of reader %0d", r));
+      end
     end
-    start_readers(READ_RANDOM, 100, READ_RANDOM, 100, 100, 100, 100);
+    start_all(READ_RANDOM, 100, 100, 100, 100);
     wait_readers();
     end_test("flush mid-chain", mark);
 
@@ -660,7 +858,7 @@ module store_bench
     seed_readback(3 * HITS, 0);
     end_test("seed list read-back", mark);
 
-    // Throughput, one hit per request
+    // Throughput of one reader alone, one bank and then both banks
     begin_test(mark);
     stop_processing();
     clear_buffer(1'b0);
@@ -668,76 +866,112 @@ module store_bench
     fill_buffer(1'b0, HITS, FILL_SPREAD, spread_base, 0, 1'b0);
     fill_buffer(1'b1, HITS, FILL_SPREAD, 0, 0, 1'b1);
     start_processing(1'b1);
-    list_single_bins(1, -1);
-    start_readers(READ_OFF, 0, READ_LIST, req_list[1].size(), 100, 100, 100);
+    list_single_bins(READERS - 1, -1);
+    start_one(READERS - 1, 100);
     wait_readers();
-    $display("%s: reader 1 alone, one-hit requests: %0.3f hits per cycle", NAME, rate(1));
-    if (rate(1) < 0.99) error("reader 1 alone below one hit per cycle");
-    $display("%s: first hit %0d cycles after its request", NAME, rsp_first[1] - req_first[1]);
-    if (rsp_first[1] - req_first[1] != 4) error("request to first hit latency is not four cycles");
-    end_test("throughput of one reader", mark);
-
-    // Both readers, one on each bank, then both on the same bins
-    begin_test(mark);
-    fill_buffer(1'b0, HITS, FILL_RANDOM, 0, 0, 1'b1);
+    $display("%s: reader %0d alone, one bank, one-hit requests: %0.3f hits per cycle", NAME,
+             READERS - 1, rate(READERS - 1));
+    if (rate(READERS - 1) < 0.99) error("one reader alone on one bank below one hit per cycle");
+    $display("%s: first hit %0d cycles after its request", NAME,
+             rsp_first[READERS-1] - req_first[READERS-1]);
+    if (rsp_first[READERS-1] - req_first[READERS-1] != 4) begin
+      error("request to first hit latency is not four cycles");
+    end
     stop_processing();
-    clear_buffer(1'b1);
-    fill_buffer(1'b1, HITS / 2, FILL_SPREAD, 0, 0, 1'b0);
-    fill_buffer(1'b1, HITS / 2, FILL_SPREAD, 1, 0, 1'b0);
-    start_processing(1'b1);
-    list_single_bins(0, 0);
-    list_single_bins(1, 1);
-    start_readers(READ_LIST, req_list[0].size(), READ_LIST, req_list[1].size(), 100, 100, 100);
+    fill_buffer(1'b0, HITS, FILL_ALTERNATE, 0, 0, 1'b1);
+    start_processing(1'b0);
+    list_single_bins(0, -1);
+    start_one(0, 100);
     wait_readers();
-    $display("%s: both readers, separate banks: %0.3f and %0.3f hits per cycle", NAME, rate(0),
-             rate(1));
-    if (rate(0) < 0.99 || rate(1) < 0.99)
-      error("separate banks below one hit per cycle per reader");
-    for (int r = 0; r < 2; r++) begin
-      req_list[r].delete();
-      for (int bin = 1; bin < int'(BINS); bin += 2) begin
-        if (model_occupied(1'b1, bin) && model_occupied(1'b1, bin - 1)) begin
-          req_list[r].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b1});
-        end
+    print_busy("reader 0 alone, alternating banks");
+    if (rate(0) < 0.99) error("one reader alone on separate banks below one hit per cycle");
+    req_list[0].delete();
+    for (int bin = 1; bin < int'(BINS); bin += 2) begin
+      if (model_occupied(1'b0, bin) && model_occupied(1'b0, bin - 1)) begin
+        req_list[0].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b1});
       end
     end
-    start_readers(READ_LIST, req_list[0].size(), READ_LIST, req_list[1].size(), 100, 100, 100);
+    start_one(0, 100);
     wait_readers();
-    $display("%s: both readers, same K/K-1 pairs: %0.3f and %0.3f hits per cycle", NAME, rate(0),
-             rate(1));
-    if (rate(0) + rate(1) < 1.9) error("shared banks below one hit per cycle per bank");
-    list_single_bins(0, -1);
-    list_single_bins(1, -1);
-    start_readers(READ_LIST, req_list[0].size(), READ_LIST, req_list[1].size(), 100, 100, 100);
-    wait_readers();
-    $display("%s: both readers, same one-hit bins: %0.3f and %0.3f hits per cycle", NAME, rate(0),
-             rate(1));
-    stop_processing();
-    end_test("throughput of both readers", mark);
+    print_busy("reader 0 alone, K/K-1 pairs");
+    if (rate(0) < 0.99) error("one reader alone on K/K-1 pairs below one hit per cycle");
+    end_test("throughput of one reader", mark);
 
-    // A reader that stops accepting fills its own queue, then leaves the bank to the other reader
-    begin_test(mark);
-    stop_processing();
-    clear_buffer(1'b0);
-    fill_buffer(1'b0, HITS / 2, FILL_ONE_BIN, 4, 0, 1'b0);
-    fill_buffer(1'b0, HITS / 2, FILL_ONE_BIN, 8, 0, 1'b0);
-    start_processing(1'b0);
-    req_list[0].delete();
-    req_list[1].delete();
-    req_list[0].push_back('{bin: bin_t'(8), rd_k: 1'b1, rd_km1: 1'b0});
-    req_list[1].push_back('{bin: bin_t'(4), rd_k: 1'b1, rd_km1: 1'b0});
-    start_readers(READ_OFF, 0, READ_LIST, 1, 100, 100, 0);
-    idle_cycles(10);
-    read_mode[0] = READ_LIST;
-    req_left[0]  = 1;
-    while (requests_done[0] == 0) @(negedge clk);
-    $display("%s: reader 0 beside a stalled reader on its bank: %0.3f hits per cycle", NAME, rate(0
-             ));
-    if (rate(0) < 0.99) error("a stalled reader slowed the other reader");
-    if (requests_done[1] != 0) error("the stalled reader completed a request");
-    rsp_percent[1] = 100;
-    wait_readers();
-    end_test("stalled reader does not hold the bank", mark);
+    // Two readers on separate banks, then every reader on the same bins
+    if (READERS > 1) begin
+      begin_test(mark);
+      stop_processing();
+      clear_buffer(1'b1);
+      fill_buffer(1'b1, HITS / 2, FILL_SPREAD, 0, 0, 1'b0);
+      fill_buffer(1'b1, HITS / 2, FILL_SPREAD, 1, 0, 1'b0);
+      start_processing(1'b1);
+      list_single_bins(0, 0);
+      list_single_bins(1, 1);
+      for (int r = 0; r < READERS; r++) begin
+        read_mode[r]   = (r < 2) ? READ_LIST : READ_OFF;
+        req_left[r]    = (r < 2) ? req_list[r].size() : 0;
+        rsp_percent[r] = 100;
+      end
+      launch(100);
+      wait_readers();
+      print_busy("readers 0 and 1 on separate banks");
+      $display("%s: reader 1 on its own bank: %0.3f hits per cycle", NAME, rate(1));
+      if (rate(0) < 0.99 || rate(1) < 0.99) begin
+        error("separate banks below one hit per cycle per reader");
+      end
+      // the pairs are repeated so that start and end take a small part of the window
+      for (int r = 0; r < READERS; r++) begin
+        req_list[r].delete();
+        while (req_list[r].size() < 64) begin
+          for (int bin = 1; bin < int'(BINS); bin += 2) begin
+            if (model_occupied(1'b1, bin) && model_occupied(1'b1, bin - 1)) begin
+              req_list[r].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b1});
+            end
+          end
+        end
+        read_mode[r] = READ_LIST;
+        req_left[r]  = req_list[r].size();
+      end
+      launch(100);
+      wait_readers();
+      print_busy("every reader on the same K/K-1 pairs");
+      if (busy(0) + busy(1) < 1.9) error("shared banks below one hit per cycle per bank");
+      stop_processing();
+      end_test("throughput of several readers", mark);
+
+      // Stalled readers fill their own queues, then leave the bank to the last reader
+      begin_test(mark);
+      stop_processing();
+      clear_buffer(1'b0);
+      fill_buffer(1'b0, HITS / 2, FILL_ONE_BIN, 4, 0, 1'b0);
+      fill_buffer(1'b0, HITS / 2, FILL_ONE_BIN, 8, 0, 1'b0);
+      start_processing(1'b0);
+      // Each stalled reader asks for more hits than it can hold
+      for (int r = 0; r < READERS; r++) begin
+        automatic bit last_reader = (r == READERS - 1);
+        req_list[r].delete();
+        for (int i = 0; i < (last_reader ? 1 : 3); i++) begin
+          req_list[r].push_back('{bin: bin_t'(last_reader ? 4 : 8), rd_k: 1'b1, rd_km1: 1'b0});
+        end
+        read_mode[r]   = last_reader ? READ_OFF : READ_LIST;
+        req_left[r]    = last_reader ? 0 : 3;
+        rsp_percent[r] = last_reader ? 100 : 0;
+      end
+      launch(100);
+      idle_cycles(20 + 8 * READERS);
+      read_mode[READERS-1] = READ_LIST;
+      req_left[READERS-1]  = 1;
+      while (requests_done[READERS-1] == 0) @(negedge clk);
+      $display("%s: reader %0d beside %0d stalled readers on its bank: %0.3f hits per cycle", NAME,
+               READERS - 1, READERS - 1, rate(READERS - 1));
+      if (rate(READERS - 1) < 0.99) error("stalled readers slowed the last reader");
+      for (int r = 0; r + 1 < int'(READERS); r++) begin
+        if (requests_done[r] != 0) error($sformatf("stalled reader %0d completed a request", r));
+        rsp_percent[r] = 100;
+      end
+      wait_readers();
+      end_test("stalled readers do not hold the bank", mark);
+    end
 
     // Random soak over several buffer swaps
     begin_test(mark);
@@ -746,7 +980,7 @@ module store_bench
       stop_processing();
       start_processing(b);
       check_buffer_state("soak");
-      start_readers(READ_RANDOM, 150, READ_RANDOM, 150, 70, 60, 60);
+      start_all(READ_RANDOM, 150, 70, 20, 100);
       fork
         fill_buffer(!b, int'(rnd() % (HITS + 1)), FILL_RANDOM, int'(rnd() % BINS), 20, 1'b1);
         seed_readback(100, 50);

@@ -1,42 +1,101 @@
-// Unit testbench of the hit store at the default and the formal build sizes.
+// Unit testbench of the hit store at two build sizes and three reader counts.
 module tb_store;
   import lst_pkg::*;
 
   // Exit status without the simulator's own abort message after the result line
   import "DPI-C" function void exit(input int status);
 
-  int         passed[2];
-  int         failed[2];
-  logic [1:0] done;
+  localparam int BENCHES = 6;
 
+  int                 passed[BENCHES];
+  int                 failed[BENCHES];
+  logic [BENCHES-1:0] done;
+
+  // DEFAULT SIZE
   store_bench #(
-      .CFG (CFG_DEFAULT),
-      .NAME("default"),
-      .SEED(1)
-  ) u_default (
+      .CFG    (CFG_DEFAULT),
+      .READERS(1),
+      .NAME   ("default/1"),
+      .SEED   (1)
+  ) u_default_1 (
       .passed(passed[0]),
       .failed(failed[0]),
       .done  (done[0])
   );
 
   store_bench #(
-      .CFG (CFG_FORMAL),
-      .NAME("formal"),
-      .SEED(2)
-  ) u_formal (
+      .CFG    (CFG_DEFAULT),
+      .READERS(4),
+      .NAME   ("default/4"),
+      .SEED   (3)
+  ) u_default_4 (
       .passed(passed[1]),
       .failed(failed[1]),
       .done  (done[1])
   );
 
+  store_bench #(
+      .CFG    (CFG_DEFAULT),
+      .READERS(5),
+      .NAME   ("default/5"),
+      .SEED   (5)
+  ) u_default_5 (
+      .passed(passed[2]),
+      .failed(failed[2]),
+      .done  (done[2])
+  );
+
+  // FORMAL SIZE
+  store_bench #(
+      .CFG    (CFG_FORMAL),
+      .READERS(1),
+      .NAME   ("formal/1"),
+      .SEED   (2)
+  ) u_formal_1 (
+      .passed(passed[3]),
+      .failed(failed[3]),
+      .done  (done[3])
+  );
+
+  store_bench #(
+      .CFG    (CFG_FORMAL),
+      .READERS(4),
+      .NAME   ("formal/4"),
+      .SEED   (4)
+  ) u_formal_4 (
+      .passed(passed[4]),
+      .failed(failed[4]),
+      .done  (done[4])
+  );
+
+  store_bench #(
+      .CFG              (CFG_FORMAL),
+      .READERS          (5),
+      .READER_INVARIANTS(1'b1),
+      .NAME             ("formal/5"),
+      .SEED             (6)
+  ) u_formal_5 (
+      .passed(passed[5]),
+      .failed(failed[5]),
+      .done  (done[5])
+  );
+
   initial begin
-    wait (done == 2'b11);
+    wait (done == '1);
     $finish;
   end
 
   final begin
-    $display("%0d passed, %0d failed", passed[0] + passed[1], failed[0] + failed[1]);
-    if (failed[0] + failed[1] != 0) exit(1);
+    int total_passed;
+    int total_failed;
+    total_passed = 0;
+    total_failed = 0;
+    for (int i = 0; i < BENCHES; i++) begin
+      total_passed += passed[i];
+      total_failed += failed[i];
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0) exit(1);
   end
 
 endmodule
