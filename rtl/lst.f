@@ -21,6 +21,7 @@ engine/lst_expand_hits.sv
 engine/lst_expand_trip.sv
 engine/lst_expand.sv
 engine/lst_project.sv
+engine/lst_lane.sv
 engine/lst_engine.sv
 back/lst_fit_resid.sv
 back/lst_fit_update.sv

@@ -122,16 +122,25 @@ module lst_top
   logic         [LAYERS-1:0][CFG.bin_count-1:0] bitmap;
   cnt_t         [LAYERS-1:0]                    count;
 
-  // Store readers: port 0 serves an engine's expand, port 1 the other's projection
-  logic         [LAYERS-1:0][              1:0] st_req_valid;
-  logic         [LAYERS-1:0][              1:0] st_req_ready;
-  lst_rdreq_t   [LAYERS-1:0][              1:0] st_req;
-  logic         [LAYERS-1:0][              1:0] st_rsp_valid;
-  logic         [LAYERS-1:0][              1:0] st_rsp_ready;
-  lst_rdrsp_t   [LAYERS-1:0][              1:0] st_rsp;
-  logic         [LAYERS-1:0]                    seed_rd_en;
-  hit_id_t      [LAYERS-1:0]                    seed_rd_idx;
-  lst_hit_t     [LAYERS-1:0]                    seed_rd_hit;
+  // Engine readers of the stores, engine A at index 0
+  localparam int unsigned LANES = CFG.lanes;
+
+  logic       [       1:0][1:0][LANES-1:0] xy_req_valid;
+  logic       [       1:0][1:0][LANES-1:0] xy_req_ready;
+  lst_rdreq_t [       1:0][1:0][LANES-1:0] xy_req;
+  logic       [       1:0][1:0][LANES-1:0] xy_rsp_valid;
+  logic       [       1:0][1:0][LANES-1:0] xy_rsp_ready;
+  lst_rdrsp_t [       1:0][1:0][LANES-1:0] xy_rsp;
+  logic       [       1:0][2:0]            proj_req_valid;
+  logic       [       1:0][2:0]            proj_req_ready;
+  lst_rdreq_t [       1:0][2:0]            proj_req;
+  logic       [       1:0][2:0]            proj_rsp_valid;
+  logic       [       1:0][2:0]            proj_rsp_ready;
+  lst_rdrsp_t [       1:0][2:0]            proj_rsp;
+
+  logic       [LAYERS-1:0]                 seed_rd_en;
+  hit_id_t    [LAYERS-1:0]                 seed_rd_idx;
+  lst_hit_t   [LAYERS-1:0]                 seed_rd_hit;
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_layer
     lst_ingest #(
@@ -161,10 +170,44 @@ module lst_top
         .frame_drop        (frame_drop[j])
     );
 
+    // Readers 0 to LANES-1 are the expand lanes of the engine whose X or Y
+    // layer this is, and the last reader is the other engine's projection.
+    // Layers 3 and 6 serve the other engine's projection only.
+    localparam bit IS_SEED_LAYER = (j % 3 == 2);
+    localparam int unsigned READERS = IS_SEED_LAYER ? 1 : LANES + 1;
+    localparam int unsigned OWN = j / 3;
+    localparam int unsigned OTHER = 1 - OWN;
+    localparam int unsigned ROLE = j % 3;  // X or Y of its own engine, projection index of the other
+
+    logic       [READERS-1:0] req_valid;
+    logic       [READERS-1:0] req_ready;
+    lst_rdreq_t [READERS-1:0] req;
+    logic       [READERS-1:0] rsp_valid;
+    logic       [READERS-1:0] rsp_ready;
+    lst_rdrsp_t [READERS-1:0] rsp;
+
+    if (!IS_SEED_LAYER) begin : g_expand
+      for (genvar i = 0; i < LANES; i++) begin : g_lane
+        assign req_valid[i]               = xy_req_valid[OWN][ROLE][i];
+        assign req[i]                     = xy_req[OWN][ROLE][i];
+        assign xy_req_ready[OWN][ROLE][i] = req_ready[i];
+        assign xy_rsp_valid[OWN][ROLE][i] = rsp_valid[i];
+        assign xy_rsp[OWN][ROLE][i]       = rsp[i];
+        assign rsp_ready[i]               = xy_rsp_ready[OWN][ROLE][i];
+      end
+    end
+
+    assign req_valid[READERS-1]        = proj_req_valid[OTHER][ROLE];
+    assign req[READERS-1]              = proj_req[OTHER][ROLE];
+    assign proj_req_ready[OTHER][ROLE] = req_ready[READERS-1];
+    assign proj_rsp_valid[OTHER][ROLE] = rsp_valid[READERS-1];
+    assign proj_rsp[OTHER][ROLE]       = rsp[READERS-1];
+    assign rsp_ready[READERS-1]        = proj_rsp_ready[OTHER][ROLE];
+
     lst_store #(
         .CFG      (CFG),
-        .SEED_LIST(j == 2 || j == 5),
-        .READERS  (2),
+        .SEED_LIST(IS_SEED_LAYER),
+        .READERS  (READERS),
         .req_t    (lst_rdreq_t),
         .rsp_t    (lst_rdrsp_t)
     ) u_store (
@@ -179,12 +222,12 @@ module lst_top
         .rd_flush    (rd_flush),
         .bitmap      (bitmap[j]),
         .count       (count[j]),
-        .rd_req_valid(st_req_valid[j]),
-        .rd_req_ready(st_req_ready[j]),
-        .rd_req      (st_req[j]),
-        .rd_rsp_valid(st_rsp_valid[j]),
-        .rd_rsp_ready(st_rsp_ready[j]),
-        .rd_rsp      (st_rsp[j]),
+        .rd_req_valid(req_valid),
+        .rd_req_ready(req_ready),
+        .rd_req      (req),
+        .rd_rsp_valid(rsp_valid),
+        .rd_rsp_ready(rsp_ready),
+        .rd_rsp      (rsp),
         .seed_rd_en  (seed_rd_en[j]),
         .seed_rd_idx (seed_rd_idx[j]),
         .seed_rd_hit (seed_rd_hit[j])
@@ -224,35 +267,20 @@ module lst_top
   );
 
   // ENGINES
-  // Layer of each engine port: X, Y, then the projection layers
+  // Layer of each engine bitmap: X, Y, then the projection layers
   localparam int unsigned ENG_LAYER[2][5] = '{'{0, 1, 3, 4, 5}, '{3, 4, 0, 1, 2}};
   localparam int unsigned SEED_LAYER[2] = '{2, 5};
 
-  logic       [1:0][4:0][CFG.bin_count-1:0] eng_bitmap;
-  logic       [1:0][4:0]                    eng_req_valid;
-  logic       [1:0][4:0]                    eng_req_ready;
-  lst_rdreq_t [1:0][4:0]                    eng_req;
-  logic       [1:0][4:0]                    eng_rsp_valid;
-  logic       [1:0][4:0]                    eng_rsp_ready;
-  lst_rdrsp_t [1:0][4:0]                    eng_rsp;
-  logic       [1:0]                         eng_seed_rd_en;
-  hit_id_t    [1:0]                         eng_seed_rd_idx;
-  logic       [1:0]                         eng_out_valid;
-  logic       [1:0]                         eng_out_ready;
-  lst_item_t  [1:0]                         eng_out;
+  logic      [1:0][4:0][CFG.bin_count-1:0] eng_bitmap;
+  logic      [1:0]                         eng_seed_rd_en;
+  hit_id_t   [1:0]                         eng_seed_rd_idx;
+  logic      [1:0]                         eng_out_valid;
+  logic      [1:0]                         eng_out_ready;
+  lst_item_t [1:0]                         eng_out;
 
   for (genvar e = 0; e < 2; e++) begin : g_engine
-    for (genvar k = 0; k < 5; k++) begin : g_port
-      // Expand ports use store port 0, projection ports use port 1
-      localparam int unsigned SP = (k < 2) ? 0 : 1;
-
-      assign eng_bitmap[e][k]                  = bitmap[ENG_LAYER[e][k]];
-      assign st_req_valid[ENG_LAYER[e][k]][SP] = eng_req_valid[e][k];
-      assign st_req[ENG_LAYER[e][k]][SP]       = eng_req[e][k];
-      assign eng_req_ready[e][k]               = st_req_ready[ENG_LAYER[e][k]][SP];
-      assign eng_rsp_valid[e][k]               = st_rsp_valid[ENG_LAYER[e][k]][SP];
-      assign eng_rsp[e][k]                     = st_rsp[ENG_LAYER[e][k]][SP];
-      assign st_rsp_ready[ENG_LAYER[e][k]][SP] = eng_rsp_ready[e][k];
+    for (genvar k = 0; k < 5; k++) begin : g_bitmap
+      assign eng_bitmap[e][k] = bitmap[ENG_LAYER[e][k]];
     end
 
     lst_engine #(
@@ -277,12 +305,18 @@ module lst_top
         .seed_rd_idx       (eng_seed_rd_idx[e]),
         .seed_rd_hit       (seed_rd_hit[SEED_LAYER[e]]),
         .bitmap            (eng_bitmap[e]),
-        .rd_req_valid      (eng_req_valid[e]),
-        .rd_req_ready      (eng_req_ready[e]),
-        .rd_req            (eng_req[e]),
-        .rd_rsp_valid      (eng_rsp_valid[e]),
-        .rd_rsp_ready      (eng_rsp_ready[e]),
-        .rd_rsp            (eng_rsp[e]),
+        .xy_req_valid      (xy_req_valid[e]),
+        .xy_req_ready      (xy_req_ready[e]),
+        .xy_req            (xy_req[e]),
+        .xy_rsp_valid      (xy_rsp_valid[e]),
+        .xy_rsp_ready      (xy_rsp_ready[e]),
+        .xy_rsp            (xy_rsp[e]),
+        .proj_req_valid    (proj_req_valid[e]),
+        .proj_req_ready    (proj_req_ready[e]),
+        .proj_req          (proj_req[e]),
+        .proj_rsp_valid    (proj_rsp_valid[e]),
+        .proj_rsp_ready    (proj_rsp_ready[e]),
+        .proj_rsp          (proj_rsp[e]),
         .out_valid         (eng_out_valid[e]),
         .out_ready         (eng_out_ready[e]),
         .out               (eng_out[e]),
@@ -290,16 +324,13 @@ module lst_top
     );
   end
 
-  // Port 0 of the seed layers has no reader; seed lists only on layers 3 and 6
-  for (genvar j = 0; j < LAYERS; j++) begin : g_unused
+  // Seed lists only on layers 3 and 6
+  for (genvar j = 0; j < LAYERS; j++) begin : g_seed_list
     if (j == 2 || j == 5) begin : g_seed_layer
       localparam int unsigned E = (j == 2) ? 0 : 1;
 
-      assign st_req_valid[j][0] = 1'b0;
-      assign st_req[j][0]       = '0;
-      assign st_rsp_ready[j][0] = 1'b0;
-      assign seed_rd_en[j]      = eng_seed_rd_en[E];
-      assign seed_rd_idx[j]     = eng_seed_rd_idx[E];
+      assign seed_rd_en[j]  = eng_seed_rd_en[E];
+      assign seed_rd_idx[j] = eng_seed_rd_idx[E];
     end else begin : g_plain_layer
       assign seed_rd_en[j]  = 1'b0;
       assign seed_rd_idx[j] = '0;

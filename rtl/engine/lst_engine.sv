@@ -1,4 +1,4 @@
-// Seeding engine: seed loop, align, coinc, pse, expand, project and their FIFOs.
+// Seeding engine: seed loop, align, coinc, encoder lanes, project and their queues.
 module lst_engine
   import lst_pkg::*;
 #(
@@ -32,13 +32,21 @@ module lst_engine
     // bitmaps: X, Y, then the three projection layers
     input logic [4:0][CFG.bin_count-1:0] bitmap,
 
-    // bin readers in the same order
-    output logic [4:0] rd_req_valid,
-    input  logic [4:0] rd_req_ready,
-    output req_t [4:0] rd_req,
-    input  logic [4:0] rd_rsp_valid,
-    output logic [4:0] rd_rsp_ready,
-    input  rsp_t [4:0] rd_rsp,
+    // expand readers per layer and lane, X layer at index 0
+    output logic [1:0][CFG.lanes-1:0] xy_req_valid,
+    input  logic [1:0][CFG.lanes-1:0] xy_req_ready,
+    output req_t [1:0][CFG.lanes-1:0] xy_req,
+    input  logic [1:0][CFG.lanes-1:0] xy_rsp_valid,
+    output logic [1:0][CFG.lanes-1:0] xy_rsp_ready,
+    input  rsp_t [1:0][CFG.lanes-1:0] xy_rsp,
+
+    // projection readers in ascending layer order
+    output logic [2:0] proj_req_valid,
+    input  logic [2:0] proj_req_ready,
+    output req_t [2:0] proj_req,
+    input  logic [2:0] proj_rsp_valid,
+    output logic [2:0] proj_rsp_ready,
+    input  rsp_t [2:0] proj_rsp,
 
     // candidates and markers to the fitter
     output logic  out_valid,
@@ -49,8 +57,16 @@ module lst_engine
     output logic minhit_drop
 );
 
+  localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned SEEDS = CFG.hit_count;
   localparam int unsigned SEED_W = $clog2(SEEDS);
+  localparam int unsigned GROUP = (SEEDS < 16) ? SEEDS : 16;  // seed hits per prefix group
+  localparam int unsigned GROUPS = SEEDS / GROUP;
+  localparam int unsigned PREFIX_WAIT = 2;  // cycles from a settled bitmap to the prefix
+
+  if (LANES < 1 || SEEDS != GROUPS * GROUP) begin : g_bad_size
+    $error("lst_engine: needs a lane and a hit count that is a multiple of the prefix group");
+  end
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -59,11 +75,6 @@ module lst_engine
     ST_PREFIX,
     ST_END
   } state_e;
-
-  typedef struct packed {
-    lst_seedctx_t              ctx;
-    logic [CFG.road_count-1:0] roads;
-  } vector_t;
 
   // Candidate queue entry; a completion can ride with a candidate or alone
   typedef struct packed {
@@ -87,11 +98,11 @@ module lst_engine
   cnt_t                               complete_count;
   logic         [          SEEDS-1:0] done;
   cnt_t                               end_prefix;
-  cnt_t                               lead_count;
+  logic         [                1:0] prefix_wait;
   logic         [         HALT_W-1:0] halt_count;
   cnt_t                               noroad_count;
-  logic         [               15:0] loop_clock;
   logic         [               15:0] loop_cycles;
+  logic                               loop_run;  // the first seed hit has left coinc
   logic                               loop_timed;
   logic                               all_complete;
   logic                               start_taken;
@@ -120,28 +131,29 @@ module lst_engine
   logic                               coinc_out_ready;
   lst_seedctx_t                       coinc_ctx;
   logic         [ CFG.road_count-1:0] coinc_roads;
-  logic                               coinc_take;
-  logic                               noroad;
 
-  // ENCODER AND DOWNSTREAM
-  logic                               vec_in_ready;
-  logic                               vec_valid;
-  logic                               vec_ready;
-  vector_t                            vec_in;
-  vector_t                            vec;
-  logic                               pse_out_valid;
-  logic                               pse_out_ready;
-  lst_road_t                          pse_out;
-  logic                               halt;
-  logic                               road_valid;
-  logic                               road_ready;
-  lst_road_t                          road;
-  logic                               expand_out_valid;
-  logic                               expand_out_ready;
-  lst_trip_t                          expand_out;
+  // DISPATCH
+  logic                               noroad;
+  logic         [          LANES-1:0] lane_free;
+  logic         [          LANES-1:0] lane_pick;
+  logic         [          LANES-1:0] lane_load;
+  logic                               disp_take;  // taken by a lane or dropped for no road
+  logic                               disp_last;  // the event's last seed hit
+
+  // LANES AND MERGE
+  logic         [          LANES-1:0] lane_halt;
+  logic         [          LANES-1:0] lane_out_valid;
+  logic         [          LANES-1:0] lane_out_ready;
+  lst_trip_t    [          LANES-1:0] lane_out;
+  logic         [          LANES-1:0] merge_grant;
+  logic                               merge_valid;
+  logic                               merge_ready;
+  lst_trip_t                          merge;
   logic                               trip_valid;
   logic                               trip_ready;
   lst_trip_t                          trip;
+
+  // PROJECT AND OUTPUT
   logic                               project_out_valid;
   logic                               project_out_ready;
   lst_cand_t                          project_out;
@@ -152,6 +164,11 @@ module lst_engine
   logic                               cand_pop;
   cand_entry_t                        cand_head;
   logic                               cand_leave;
+
+  // PREFIX PIPELINE
+  logic         [         GROUPS-1:0] group_full;
+  cnt_t         [         GROUPS-1:0] group_lead;
+  cnt_t                               lead_count;
 
   // TABLES
   // A forced load outside an event keeps every event under one version.
@@ -179,10 +196,11 @@ module lst_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state    <= ST_IDLE;
-      skip     <= 1'b0;
-      cut_seen <= 1'b0;
-      ev_done  <= 1'b0;
+      state       <= ST_IDLE;
+      skip        <= 1'b0;
+      cut_seen    <= 1'b0;
+      ev_done     <= 1'b0;
+      prefix_wait <= '0;
     end else begin
       ev_done <= end_taken;
       case (state)
@@ -195,6 +213,7 @@ module lst_engine
         end
         ST_START: begin
           if (flush) cut_seen <= 1'b1;
+          prefix_wait <= 2'(PREFIX_WAIT);
           if (start_taken) begin
             if (skip) state <= ST_END;
             else if (flush || cut_seen) state <= ST_PREFIX;
@@ -202,6 +221,7 @@ module lst_engine
           end
         end
         ST_RUN: begin
+          prefix_wait <= 2'(PREFIX_WAIT);
           if (flush) begin
             cut_seen <= 1'b1;
             state    <= ST_PREFIX;
@@ -209,8 +229,11 @@ module lst_engine
             state <= ST_END;
           end
         end
-        ST_PREFIX: state <= ST_END;
-        ST_END: if (end_taken) state <= ST_IDLE;
+        ST_PREFIX: begin
+          prefix_wait <= prefix_wait - 1'b1;
+          if (prefix_wait == '0) state <= ST_END;
+        end
+        ST_END:  if (end_taken) state <= ST_IDLE;
         default: state <= ST_IDLE;
       endcase
     end
@@ -312,91 +335,81 @@ module lst_engine
       .roads    (coinc_roads)
   );
 
-  // Seed hits without a road end here
-  assign noroad          = (coinc_roads == '0);
-  assign coinc_out_ready = noroad || vec_in_ready;
-  assign coinc_take      = coinc_out_valid && coinc_out_ready;
-  assign vec_in.ctx      = coinc_ctx;
-  assign vec_in.roads    = coinc_roads;
+  // DISPATCH
+  // The lane choice uses only the lanes' registered free flags. The road
+  // test reaches the ready back into coinc and the lane's valid bit, never
+  // the load enable of the lane's wide input register.
+  assign noroad = (coinc_roads == '0);
+
+  always_comb begin
+    lane_pick = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (lane_free[i]) lane_pick = LANES'(1) << i;
+    end
+  end
+
+  assign lane_load       = coinc_out_valid ? lane_pick : '0;
+  assign coinc_out_ready = noroad || (lane_free != '0);
+  assign disp_take       = coinc_out_valid && coinc_out_ready;
+  assign disp_last       = (coinc_ctx.seed.seed_idx + 1'b1 == seed_total);
+
+  // LANES
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    lst_lane #(
+        .CFG   (CFG),
+        .ENGINE(ENGINE),
+        .req_t (req_t),
+        .rsp_t (rsp_t)
+    ) u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (flush),
+        .tab         (tab),
+        .bitmap_x    (bitmap[0]),
+        .bitmap_y    (bitmap[1]),
+        .free        (lane_free[i]),
+        .load        (lane_load[i]),
+        .load_valid  (!noroad),
+        .load_ctx    (coinc_ctx),
+        .load_roads  (coinc_roads),
+        .rd_req_valid({xy_req_valid[1][i], xy_req_valid[0][i]}),
+        .rd_req_ready({xy_req_ready[1][i], xy_req_ready[0][i]}),
+        .rd_req      ({xy_req[1][i], xy_req[0][i]}),
+        .rd_rsp_valid({xy_rsp_valid[1][i], xy_rsp_valid[0][i]}),
+        .rd_rsp_ready({xy_rsp_ready[1][i], xy_rsp_ready[0][i]}),
+        .rd_rsp      ({xy_rsp[1][i], xy_rsp[0][i]}),
+        .out_valid   (lane_out_valid[i]),
+        .out_ready   (lane_out_ready[i]),
+        .out         (lane_out[i]),
+        .halt        (lane_halt[i])
+    );
+  end
+
+  // MERGE
+  // One lane carries a whole seed hit, so a per-item round robin keeps the
+  // order inside each seed hit.
+  lst_rr_arb #(
+      .N(LANES)
+  ) u_merge_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (lane_out_valid),
+      .take (merge_ready),
+      .grant(merge_grant)
+  );
+
+  always_comb begin
+    merge = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (merge_grant[i]) merge = lane_out[i];
+    end
+  end
+
+  assign merge_valid    = (lane_out_valid != '0);
+  assign lane_out_ready = merge_ready ? merge_grant : '0;
 
   // verilator lint_off PINCONNECTEMPTY
   // No queue in this unit needs its fill level
-  lst_fifo #(
-      .T    (vector_t),
-      .DEPTH(CFG.vec_fifo_depth)
-  ) u_vec_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (coinc_out_valid && !noroad),
-      .in_ready (vec_in_ready),
-      .in_data  (vec_in),
-      .out_valid(vec_valid),
-      .out_ready(vec_ready),
-      .out_data (vec),
-      .count    ()
-  );
-
-  // ENCODER
-  lst_pse #(
-      .CFG(CFG)
-  ) u_pse (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (vec_valid),
-      .in_ready (vec_ready),
-      .in_ctx   (vec.ctx),
-      .in_roads (vec.roads),
-      .out_valid(pse_out_valid),
-      .out_ready(pse_out_ready),
-      .out      (pse_out),
-      .halt     (halt)
-  );
-
-  lst_fifo #(
-      .T    (lst_road_t),
-      .DEPTH(CFG.road_fifo_depth)
-  ) u_road_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (pse_out_valid),
-      .in_ready (pse_out_ready),
-      .in_data  (pse_out),
-      .out_valid(road_valid),
-      .out_ready(road_ready),
-      .out_data (road),
-      .count    ()
-  );
-
-  // EXPAND
-  lst_expand #(
-      .CFG   (CFG),
-      .ENGINE(ENGINE),
-      .req_t (req_t),
-      .rsp_t (rsp_t)
-  ) u_expand (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .tab         (tab),
-      .bitmap_x    (bitmap[0]),
-      .bitmap_y    (bitmap[1]),
-      .in_valid    (road_valid),
-      .in_ready    (road_ready),
-      .in          (road),
-      .rd_req_valid(rd_req_valid[1:0]),
-      .rd_req_ready(rd_req_ready[1:0]),
-      .rd_req      (rd_req[1:0]),
-      .rd_rsp_valid(rd_rsp_valid[1:0]),
-      .rd_rsp_ready(rd_rsp_ready[1:0]),
-      .rd_rsp      (rd_rsp[1:0]),
-      .out_valid   (expand_out_valid),
-      .out_ready   (expand_out_ready),
-      .out         (expand_out)
-  );
-
   lst_fifo #(
       .T    (lst_trip_t),
       .DEPTH(CFG.seed_fifo_depth)
@@ -404,9 +417,9 @@ module lst_engine
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (expand_out_valid),
-      .in_ready (expand_out_ready),
-      .in_data  (expand_out),
+      .in_valid (merge_valid),
+      .in_ready (merge_ready),
+      .in_data  (merge),
       .out_valid(trip_valid),
       .out_ready(trip_ready),
       .out_data (trip),
@@ -428,12 +441,12 @@ module lst_engine
       .in_valid     (trip_valid),
       .in_ready     (trip_ready),
       .in           (trip),
-      .rd_req_valid (rd_req_valid[4:2]),
-      .rd_req_ready (rd_req_ready[4:2]),
-      .rd_req       (rd_req[4:2]),
-      .rd_rsp_valid (rd_rsp_valid[4:2]),
-      .rd_rsp_ready (rd_rsp_ready[4:2]),
-      .rd_rsp       (rd_rsp[4:2]),
+      .rd_req_valid (proj_req_valid),
+      .rd_req_ready (proj_req_ready),
+      .rd_req       (proj_req),
+      .rd_rsp_valid (proj_rsp_valid),
+      .rd_rsp_ready (proj_rsp_ready),
+      .rd_rsp       (proj_rsp),
       .out_valid    (project_out_valid),
       .out_ready    (project_out_ready),
       .out          (project_out),
@@ -499,22 +512,37 @@ module lst_engine
     endcase
   end
 
-  // COMPLETION AND COUNTERS
-  always_comb begin
-    lead_count = cnt_t'(SEEDS);
-    for (int i = SEEDS - 1; i >= 0; i--) begin
-      if (!done[i]) lead_count = cnt_t'(i);
+  // LEADING COMPLETE SEED HITS
+  // The first stage finds the complete groups and the lead inside each
+  // group, the second the first incomplete group. Only a cut reads the
+  // result, once the bitmap has stopped changing and PREFIX_WAIT cycles
+  // have passed.
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_full[g] <= &done[g*GROUP+:GROUP];
+      group_lead[g] <= cnt_t'(GROUP);
+      for (int b = GROUP - 1; b >= 0; b--) begin
+        if (!done[g*GROUP+b]) group_lead[g] <= cnt_t'(b);
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    lead_count <= cnt_t'(SEEDS);
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (!group_full[g]) lead_count <= cnt_t'(g * GROUP) + group_lead[g];
+    end
+  end
+
+  // COMPLETION AND COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done           <= '0;
       complete_count <= '0;
       noroad_count   <= '0;
       halt_count     <= '0;
-      loop_clock     <= '0;
       loop_cycles    <= '0;
+      loop_run       <= 1'b0;
       loop_timed     <= 1'b0;
       end_prefix     <= '0;
     end else if (state == ST_IDLE) begin
@@ -523,32 +551,27 @@ module lst_engine
         complete_count <= '0;
         noroad_count   <= '0;
         halt_count     <= '0;
-        loop_clock     <= '0;
         loop_cycles    <= '0;
+        loop_run       <= 1'b0;
         loop_timed     <= 1'b0;
         end_prefix     <= '0;
       end
     end else begin
-      if (coinc_take && noroad) begin
+      if (disp_take && noroad) begin
         done[SEED_W'(coinc_ctx.seed.seed_idx)] <= 1'b1;
         noroad_count <= noroad_count + 1'b1;
       end
       if (cand_leave) done[SEED_W'(cand_head.done_idx)] <= 1'b1;
-      complete_count <= complete_count + cnt_t'(coinc_take && noroad) + cnt_t'(cand_leave);
-      if (halt) halt_count <= halt_count + 1'b1;
+      complete_count <= complete_count + cnt_t'(disp_take && noroad) + cnt_t'(cand_leave);
+      halt_count <= halt_count + HALT_W'($countones(lane_halt));
 
-      // Loop time runs from the first seed read to the last seed leaving coinc
-      if ((seed_rd_en || seed_next != '0) && !loop_timed && loop_clock != '1) begin
-        loop_clock <= loop_clock + 1'b1;
+      // Loop time runs from the first seed hit leaving coinc to the last,
+      // both cycles counted. The seed read is a fixed five cycles earlier.
+      if (disp_take) loop_run <= 1'b1;
+      if ((loop_run || disp_take) && !loop_timed && loop_cycles != '1) begin
+        loop_cycles <= loop_cycles + 1'b1;
       end
-      if (coinc_take && !loop_timed && (coinc_ctx.seed.seed_idx + 1'b1 == seed_total)) begin
-        loop_timed  <= 1'b1;
-        loop_cycles <= loop_clock;
-      end
-      if (flush && !loop_timed) begin
-        loop_timed  <= 1'b1;
-        loop_cycles <= loop_clock;
-      end
+      if ((disp_take && disp_last) || flush) loop_timed <= 1'b1;
 
       if (state == ST_RUN && all_complete) end_prefix <= seed_total;
       if (state == ST_PREFIX) end_prefix <= lead_count;
@@ -569,7 +592,10 @@ module lst_engine
     cand_leave |-> !done[SEED_W'(cand_head.done_idx)]);
   a_noroad_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coinc_take && noroad |-> !done[SEED_W'(coinc_ctx.seed.seed_idx)]);
+    disp_take && noroad |-> !done[SEED_W'(coinc_ctx.seed.seed_idx)]);
+  a_two_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_take && noroad && cand_leave |-> coinc_ctx.seed.seed_idx != cand_head.done_idx);
   a_hold_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(pend_valid && hold_valid));
   a_done_pulse :
@@ -577,6 +603,15 @@ module lst_engine
   a_complete_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     loop_started |-> complete_count <= seed_total);
+  a_load_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_load));
+  a_take_is_load :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_take && !noroad |-> lane_load != '0);
+  a_seed_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_take |-> coinc_ctx.seed.seed_idx < seed_total);
+  a_merge_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_out_ready));
 `endif
 
 endmodule

@@ -31,7 +31,7 @@ module lst_project
     input  logic      out_ready,
     output lst_cand_t out,
 
-    // a seed hit whose work has left this unit, in loop order
+    // a seed hit whose work has left this unit, in the order of its last item
     output logic seed_done,
     output cnt_t seed_done_idx,
     output logic minhit_drop

@@ -11,8 +11,7 @@ package lst_pkg;
     int unsigned eta_count;
     int unsigned coef_w;
     int unsigned lanes;            // encoder lanes per engine
-    int unsigned vec_fifo_depth;   // coinc -> pse
-    int unsigned road_fifo_depth;  // pse -> expand
+    int unsigned road_fifo_depth;  // pse -> expand, per lane
     int unsigned seed_fifo_depth;  // expand -> project
     int unsigned cand_fifo_depth;  // project -> fit
     int unsigned egress_rows;      // track rows in the egress buffer
@@ -29,8 +28,7 @@ package lst_pkg;
       cand_count: 128,
       eta_count: 4,
       coef_w: 18,
-      lanes: 3,
-      vec_fifo_depth: 8,
+      lanes: 4,
       road_fifo_depth: 8,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
@@ -48,8 +46,7 @@ package lst_pkg;
       cand_count: 128,
       eta_count: 4,
       coef_w: 18,
-      lanes: 3,
-      vec_fifo_depth: 8,
+      lanes: 4,
       road_fifo_depth: 8,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
@@ -68,8 +65,7 @@ package lst_pkg;
       cand_count: 128,
       eta_count: 4,
       coef_w: 18,
-      lanes: 3,
-      vec_fifo_depth: 8,
+      lanes: 4,
       road_fifo_depth: 8,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
@@ -88,8 +84,7 @@ package lst_pkg;
       cand_count: 8,
       eta_count: 4,
       coef_w: 18,
-      lanes: 3,
-      vec_fifo_depth: 2,
+      lanes: 2,
       road_fifo_depth: 2,
       seed_fifo_depth: 2,
       cand_fifo_depth: 2,
@@ -287,7 +282,7 @@ package lst_pkg;
     cnt_t [1:0]             seeds;        // seed hits looped
     logic [1:0][HALT_W-1:0] halts;
     cnt_t [1:0]             noroad;       // seed hits with no road
-    logic [1:0][15:0]       loop_cycles;  // first seed read to last seed out of coinc
+    logic [1:0][15:0]       loop_cycles;  // first to last seed hit dispatched
     cnt_t                   cands;        // candidates that reached dedup
     cnt_t                   tracks;       // tracks written to egress
     lst_tflags_t            flags;

@@ -1,5 +1,6 @@
 ../../../rtl/pkg/lst_pkg.sv
 ../../../rtl/common/lst_fifo.sv
+../../../rtl/common/lst_rr_arb.sv
 ../../../rtl/common/lst_ram_1r1w.sv
 ../../../rtl/common/lst_tab_reg.sv
 ../../../rtl/macro/fakeregfile_128x64.sv
@@ -12,6 +13,7 @@
 ../../../rtl/engine/lst_expand_trip.sv
 ../../../rtl/engine/lst_expand.sv
 ../../../rtl/engine/lst_project.sv
+../../../rtl/engine/lst_lane.sv
 ../../../rtl/engine/lst_engine.sv
 tb_seed_model_pkg.sv
 tb_store_reader.sv

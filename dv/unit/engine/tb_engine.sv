@@ -13,7 +13,13 @@ module tb_engine;
   bit   done  [2];
   int   cycle;
 
-  initial clk = 1'b0;
+  // A run picks its random stream with +seed
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    clk = 1'b0;
+  end
+
   always #5 clk = !clk;
 
   tb_engine_bench #(

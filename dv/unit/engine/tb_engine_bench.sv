@@ -1,4 +1,4 @@
-// Engine bench: DUT, seed list, five store readers, event driver and scoreboard.
+// Engine bench: DUT, seed list, store readers per lane and layer, event driver and scoreboard.
 module tb_engine_bench
   import lst_pkg::*;
   import tb_seed_model_pkg::*;
@@ -14,47 +14,66 @@ module tb_engine_bench
   localparam lst_cfg_t CFG = CFG_DEFAULT;
   localparam int HITS = CFG.hit_count;
   localparam int BINS = CFG.bin_count;
-  localparam int READERS = 5;  // X, Y, then the three projection layers
-  localparam int EVENT_LIMIT = 20_000;
+  localparam int LANES = CFG.lanes;
+  localparam int ROLES = 5;  // X, Y, then the three projection layers
+  localparam int READERS = 2 * LANES + 3;  // X and Y per lane, then projection
+  localparam int LOOP_LATENCY = 5;  // seed read to dispatch, nothing stalled
+  localparam int QUIET_LIMIT = 20_000;  // cycles without any engine activity
 
-  logic                         rst_n;
-  lst_eng_tab_t                 tab_shadow;
-  ver_t                         tab_shadow_version;
-  logic                         tab_force;
-  ver_t                         tab_version;
-  logic                         ev_start;
-  lst_evctx_t                   ev_ctx;
-  logic                         ev_cut;
-  logic                         ev_done;
-  cnt_t                         seed_count;
-  logic                         seed_rd_en;
-  hit_id_t                      seed_rd_idx;
-  lst_hit_t                     seed_rd_hit;
-  logic         [4:0][BINS-1:0] bitmap;
-  logic         [4:0]           rd_req_valid;
-  logic         [4:0]           rd_req_ready;
-  lst_rdreq_t   [4:0]           rd_req;
-  logic         [4:0]           rd_rsp_valid;
-  logic         [4:0]           rd_rsp_ready;
-  lst_rdrsp_t   [4:0]           rd_rsp;
-  logic                         out_valid;
-  logic                         out_ready;
-  lst_item_t                    out;
-  logic                         minhit_drop;
+  logic                                  rst_n;
+  lst_eng_tab_t                          tab_shadow;
+  ver_t                                  tab_shadow_version;
+  logic                                  tab_force;
+  ver_t                                  tab_version;
+  logic                                  ev_start;
+  lst_evctx_t                            ev_ctx;
+  logic                                  ev_cut;
+  logic                                  ev_done;
+  cnt_t                                  seed_count;
+  logic                                  seed_rd_en;
+  hit_id_t                               seed_rd_idx;
+  lst_hit_t                              seed_rd_hit;
+  logic         [  ROLES-1:0][ BINS-1:0] bitmap;
+  logic         [        1:0][LANES-1:0] xy_req_valid;
+  logic         [        1:0][LANES-1:0] xy_req_ready;
+  lst_rdreq_t   [        1:0][LANES-1:0] xy_req;
+  logic         [        1:0][LANES-1:0] xy_rsp_valid;
+  logic         [        1:0][LANES-1:0] xy_rsp_ready;
+  lst_rdrsp_t   [        1:0][LANES-1:0] xy_rsp;
+  logic         [        2:0]            proj_req_valid;
+  logic         [        2:0]            proj_req_ready;
+  lst_rdreq_t   [        2:0]            proj_req;
+  logic         [        2:0]            proj_rsp_valid;
+  logic         [        2:0]            proj_rsp_ready;
+  lst_rdrsp_t   [        2:0]            proj_rsp;
+  logic                                  out_valid;
+  logic                                  out_ready;
+  lst_item_t                             out;
+  logic                                  minhit_drop;
 
-  lst_hit_t                     hits               [READERS] [HITS];
-  int                           totals             [READERS];
-  hit_list_t                    lists              [READERS];
-  lst_hit_t                     seed_hits          [   HITS];
-  hit_list_t                    seed_list;
-  logic                         store_flush;
-  int                           latency_min;
-  int                           latency_max;
-  int                           req_stall;
-  int                           rsp_stall;
-  int                           store_errors       [READERS];
-  int                           store_requests     [READERS];
-  int                           store_served       [READERS];
+  // Reader r serves role k and lane i as r = k * LANES + i for X and Y,
+  // and r = 2 * LANES + k - 2 for the projection layers
+  logic         [READERS-1:0]            rd_req_valid;
+  logic         [READERS-1:0]            rd_req_ready;
+  lst_rdreq_t   [READERS-1:0]            rd_req;
+  logic         [READERS-1:0]            rd_rsp_valid;
+  logic         [READERS-1:0]            rd_rsp_ready;
+  lst_rdrsp_t   [READERS-1:0]            rd_rsp;
+
+  lst_hit_t                              hits               [  ROLES] [HITS];
+  int                                    totals             [  ROLES];
+  hit_list_t                             lists              [  ROLES];
+  lst_hit_t                              seed_hits          [   HITS];
+  hit_list_t                             seed_list;
+  logic                                  store_flush;
+  int                                    latency_min;
+  int                                    latency_max;
+  int                                    req_stall;
+  int                                    rsp_stall;
+  int                                    store_errors       [READERS];
+  int                                    store_requests     [READERS];
+  int                                    store_served       [READERS];
+  int                                    errors_base        [READERS];
 
   lst_engine #(
       .CFG   (CFG),
@@ -75,40 +94,70 @@ module tb_engine_bench
       .seed_rd_idx       (seed_rd_idx),
       .seed_rd_hit       (seed_rd_hit),
       .bitmap            (bitmap),
-      .rd_req_valid      (rd_req_valid),
-      .rd_req_ready      (rd_req_ready),
-      .rd_req            (rd_req),
-      .rd_rsp_valid      (rd_rsp_valid),
-      .rd_rsp_ready      (rd_rsp_ready),
-      .rd_rsp            (rd_rsp),
+      .xy_req_valid      (xy_req_valid),
+      .xy_req_ready      (xy_req_ready),
+      .xy_req            (xy_req),
+      .xy_rsp_valid      (xy_rsp_valid),
+      .xy_rsp_ready      (xy_rsp_ready),
+      .xy_rsp            (xy_rsp),
+      .proj_req_valid    (proj_req_valid),
+      .proj_req_ready    (proj_req_ready),
+      .proj_req          (proj_req),
+      .proj_rsp_valid    (proj_rsp_valid),
+      .proj_rsp_ready    (proj_rsp_ready),
+      .proj_rsp          (proj_rsp),
       .out_valid         (out_valid),
       .out_ready         (out_ready),
       .out               (out),
       .minhit_drop       (minhit_drop)
   );
 
-  for (genvar k = 0; k < READERS; k++) begin : g_store
+  // READER MAP
+  for (genvar k = 0; k < 2; k++) begin : g_xy
+    for (genvar i = 0; i < LANES; i++) begin : g_lane
+      localparam int R = k * LANES + i;
+      assign rd_req_valid[R]    = xy_req_valid[k][i];
+      assign rd_req[R]          = xy_req[k][i];
+      assign xy_req_ready[k][i] = rd_req_ready[R];
+      assign xy_rsp_valid[k][i] = rd_rsp_valid[R];
+      assign xy_rsp[k][i]       = rd_rsp[R];
+      assign rd_rsp_ready[R]    = xy_rsp_ready[k][i];
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_proj
+    localparam int R = 2 * LANES + k;
+    assign rd_req_valid[R]   = proj_req_valid[k];
+    assign rd_req[R]         = proj_req[k];
+    assign proj_req_ready[k] = rd_req_ready[R];
+    assign proj_rsp_valid[k] = rd_rsp_valid[R];
+    assign proj_rsp[k]       = rd_rsp[R];
+    assign rd_rsp_ready[R]   = proj_rsp_ready[k];
+  end
+
+  for (genvar r = 0; r < READERS; r++) begin : g_store
+    localparam int ROLE = (r < 2 * LANES) ? r / LANES : r - 2 * LANES + 2;
     tb_store_reader #(
         .CFG(CFG)
     ) u_store (
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (store_flush),
-        .hits       (hits[k]),
-        .hit_total  (totals[k]),
+        .hits       (hits[ROLE]),
+        .hit_total  (totals[ROLE]),
         .latency_min(latency_min),
         .latency_max(latency_max),
         .req_stall  (req_stall),
         .rsp_stall  (rsp_stall),
-        .req_valid  (rd_req_valid[k]),
-        .req_ready  (rd_req_ready[k]),
-        .req        (rd_req[k]),
-        .rsp_valid  (rd_rsp_valid[k]),
-        .rsp_ready  (rd_rsp_ready[k]),
-        .rsp        (rd_rsp[k]),
-        .errors     (store_errors[k]),
-        .requests   (store_requests[k]),
-        .served     (store_served[k])
+        .req_valid  (rd_req_valid[r]),
+        .req_ready  (rd_req_ready[r]),
+        .req        (rd_req[r]),
+        .rsp_valid  (rd_rsp_valid[r]),
+        .rsp_ready  (rd_rsp_ready[r]),
+        .rsp        (rd_rsp[r]),
+        .errors     (store_errors[r]),
+        .requests   (store_requests[r]),
+        .served     (store_served[r])
     );
   end
 
@@ -142,17 +191,21 @@ module tb_engine_bench
 
   // MODEL
   // Brute force over every road of the map for every seed hit, without
-  // shifting, then the triplet and projection rules.
+  // shifting, then the triplet and projection rules. Candidates are kept
+  // per seed hit, because lanes finish seed hits out of order.
+  typedef lst_cand_t cand_list_t[$];
+
   typedef struct {
-    lst_cand_t cands[$];
-    int        seed_of_first[$];
-    int        halts;
-    int        noroad;
-    int        drops;
+    cand_list_t per_seed[HITS];
+    int         cands;
+    int         halts;
+    int         noroad;
+    int         drops;
   } event_model_t;
 
   function automatic void model_event(output event_model_t m);
-    m.cands.delete();
+    foreach (m.per_seed[s]) m.per_seed[s].delete();
+    m.cands  = 0;
     m.halts  = 0;
     m.noroad = 0;
     m.drops  = 0;
@@ -184,9 +237,12 @@ module tb_engine_bench
           if (!trips[t].none) begin
             if (project_triplet(
                     CFG, tab_shadow, ENGINE, trips[t], '{lists[2], lists[3], lists[4]}, c
-                ))
-              m.cands.push_back(c);
-            else m.drops++;
+                )) begin
+              m.per_seed[s].push_back(c);
+              m.cands++;
+            end else begin
+              m.drops++;
+            end
           end
         end
       end
@@ -194,19 +250,40 @@ module tb_engine_bench
   endfunction
 
   // SCOREBOARD
-  lst_item_t items       [$];
+  lst_item_t items                                                                  [$];
   int        done_seen;
   int        minhit_seen;
   int        first_read;
+  int        last_read;
   int        end_cycle;
+  int        activity;  // last cycle with a seed read, an output item or an ev_done
+  int        take_first;
+  int        take_last;
+  int        take_count;
+  int        take_order_errors;
+  int        reordered;  // candidates out after one of a later seed hit, all events
+  bit        end_offered;
+  bit        cut_applied;  // a cut came before the engine offered its END
 
+  // The dispatch handshake is watched inside the engine, because the loop
+  // counter is defined by it. Seed hits must leave coinc in loop order.
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dut.coinc_out_valid && u_dut.coinc_out_ready) begin
+        if (take_first < 0) take_first = cycle;
+        take_last = cycle;
+        if (int'(u_dut.coinc_ctx.seed.seed_idx) != take_count) take_order_errors++;
+        take_count++;
+      end
+      if (ev_cut && !end_offered && !(out_valid && out.kind == ITEM_END)) cut_applied = 1'b1;
+      if (out_valid && out.kind == ITEM_END) end_offered = 1'b1;
       if (out_valid && out_ready) items.push_back(out);
       if (ev_done) done_seen++;
       if (minhit_drop) minhit_seen++;
       if (seed_rd_en && first_read < 0) first_read = cycle;
+      if (seed_rd_en) last_read = cycle;
       if (out_valid && out_ready && out.kind == ITEM_END) end_cycle = cycle;
+      if (seed_rd_en || (out_valid && out_ready) || ev_done) activity = cycle;
     end
   end
 
@@ -286,11 +363,11 @@ module tb_engine_bench
   endfunction
 
   function automatic void load_event(input int seeds, input int layer_hits);
-    int role_layer [READERS];
+    int role_layer [ROLES];
     int seed_layer;
-    for (int k = 0; k < READERS; k++) role_layer[k] = layer_index(ENGINE, (k < 2) ? k : k + 1);
+    for (int k = 0; k < ROLES; k++) role_layer[k] = layer_index(ENGINE, (k < 2) ? k : k + 1);
     seed_layer = layer_index(ENGINE, 2);
-    for (int k = 0; k < READERS; k++) begin
+    for (int k = 0; k < ROLES; k++) begin
       lists[k]  = random_layer(layer_hits, 0, 300, role_layer[k]);
       totals[k] = lists[k].size();
       bitmap[k] = '0;
@@ -313,26 +390,45 @@ module tb_engine_bench
     if (new_tables) tab_shadow_version = ev_ctx.version;
     items.delete();
     first_read = -1;
+    last_read = -1;
+    take_first = -1;
+    take_last = -1;
+    take_count = 0;
+    take_order_errors = 0;
+    end_offered = 1'b0;
+    cut_applied = 1'b0;
     done_seen = 0;
     minhit_seen = 0;
+    for (int r = 0; r < READERS; r++) errors_base[r] = store_errors[r];
+    activity = cycle;
     ev_start = 1'b1;
     @(negedge clk);
     ev_start = 1'b0;
   endtask
 
+  // An event may take as long as it needs while the engine keeps moving.
+  // A stuck engine ends the bench, because starting the next event on a
+  // busy engine breaks the engine's start rule.
   task automatic wait_done(input string name);
-    int waited;
-    waited = 0;
-    while (done_seen == 0 && waited < EVENT_LIMIT) begin
-      @(posedge clk);
-      waited++;
+    while (done_seen == 0 && cycle - activity < QUIET_LIMIT) @(posedge clk);
+    check(done_seen == 1, $sformatf("%s: no ev_done, engine idle for %0d cycles", name, QUIET_LIMIT
+          ));
+    if (done_seen == 0) begin
+      $display("engine %0d %s: stopped, the engine did not finish", ENGINE, name);
+      done = 1'b1;
+      forever @(posedge clk);
     end
-    check(done_seen == 1, $sformatf("%s: no ev_done within %0d cycles", name, EVENT_LIMIT));
     repeat (5) @(posedge clk);
     check(done_seen == 1, $sformatf("%s: ev_done pulsed %0d times", name, done_seen));
     check(!out_valid, $sformatf("%s: output valid after the end", name));
     check(tab_version == ev_ctx.version, $sformatf(
           "%s: table version %0d, event %0d", name, tab_version, ev_ctx.version));
+    for (int r = 0; r < READERS; r++) begin
+      check(store_errors[r] == errors_base[r], $sformatf(
+            "%s: reader %0d asked for %0d bad bins", name, r, store_errors[r] - errors_base[r]));
+    end
+    check(take_order_errors == 0, $sformatf(
+          "%s: %0d seed hits left coinc out of loop order", name, take_order_errors));
   endtask
 
   function automatic void check_frame(input string name);
@@ -357,11 +453,67 @@ module tb_engine_bench
     );
   endfunction
 
+  // Each candidate out must be the next one of its seed hit in the model's
+  // order. Returns how many of each seed hit's candidates came out.
+  function automatic void match_seeds(input string name, input event_model_t m,
+                                      output int out_count[HITS]);
+    int later;
+    foreach (out_count[s]) out_count[s] = 0;
+    later = -1;
+    for (int i = 1; i + 1 < items.size(); i++) begin
+      lst_cand_t c;
+      int s;
+      c = items[i].cand;
+      s = int'(c.seed_idx);
+      check(items[i].kind == ITEM_CAND, $sformatf("%s: item %0d is not a candidate", name, i));
+      if (s >= HITS || out_count[s] >= m.per_seed[s].size()) begin
+        check(1'b0, $sformatf("%s: candidate %0d not in the model: %s", name, i, cand_text(c)));
+        continue;
+      end
+      check(c == m.per_seed[s][out_count[s]], $sformatf(
+            "%s: candidate %0d of seed %0d is %s, expected %s",
+            name,
+            out_count[s],
+            s,
+            cand_text(
+                c
+            ),
+            cand_text(
+                m.per_seed[s][out_count[s]]
+            )
+            ));
+      out_count[s]++;
+      if (s < later) reordered++;
+      if (s > later) later = s;
+    end
+  endfunction
+
+  // The loop counter against the dispatch handshake, both ends counted,
+  // and against the seed reads at the ports
+  function automatic void check_loop(input string name, input int seeds, input lst_mark_t mark);
+    int cycles;
+    cycles = int'(mark.loop_cycles[ENGINE]);
+    if (seeds == 0) begin
+      check(cycles == 0 && take_count == 0, $sformatf("%s: loop cycles %0d", name, cycles));
+      return;
+    end
+    check(take_count == seeds, $sformatf("%s: %0d seed hits dispatched", name, take_count));
+    check(take_first - first_read == LOOP_LATENCY, $sformatf(
+          "%s: first dispatch %0d cycles after the first read", name, take_first - first_read));
+    check(cycles == take_last - take_first + 1, $sformatf(
+          "%s: loop cycles %0d, dispatch took %0d", name, cycles, take_last - take_first + 1));
+    check(
+        cycles >= last_read - first_read + 1 && cycles >= seeds, $sformatf(
+        "%s: loop cycles %0d, seed reads spread over %0d", name, cycles, last_read - first_read + 1
+        ));
+  endfunction
+
   // A whole event against the model
   task automatic full_event(input string name, input int seeds, input int layer_hits);
     event_model_t m;
     lst_mark_t mark;
     int n;
+    int out_count[HITS];
     random_tab();
     load_event(seeds, layer_hits);
     model_event(m);
@@ -369,20 +521,11 @@ module tb_engine_bench
     wait_done(name);
     check_frame(name);
     n = items.size() - 2;
-    check(n == m.cands.size(), $sformatf("%s: %0d candidates, %0d expected", name, n, m.cands.size()
-          ));
-    for (int i = 0; i < n && i < m.cands.size(); i++) begin
-      check(items[i+1].kind == ITEM_CAND && items[i+1].cand == m.cands[i], $sformatf(
-            "%s: candidate %0d is %s, expected %s",
-            name,
-            i,
-            cand_text(
-                items[i+1].cand
-            ),
-            cand_text(
-                m.cands[i]
-            )
-            ));
+    check(n == m.cands, $sformatf("%s: %0d candidates, %0d expected", name, n, m.cands));
+    match_seeds(name, m, out_count);
+    for (int s = 0; s < seeds; s++) begin
+      check(out_count[s] == m.per_seed[s].size(), $sformatf(
+            "%s: seed %0d has %0d of %0d candidates", name, s, out_count[s], m.per_seed[s].size()));
     end
     mark = items[items.size()-1].mark;
     check(int'(mark.prefix[ENGINE]) == seeds, $sformatf("%s: prefix %0d", name, mark.prefix[ENGINE]
@@ -397,28 +540,24 @@ module tb_engine_bench
     check(!mark.flags.cut, $sformatf("%s: cut flag", name));
     check(minhit_seen == m.drops, $sformatf(
           "%s: %0d minimum-hit drops, expected %0d", name, minhit_seen, m.drops));
-    if (seeds > 0) begin
-      check(
-          int'(mark.loop_cycles[ENGINE]) >= seeds - 1
-            && int'(mark.loop_cycles[ENGINE]) <= end_cycle - first_read,
-          $sformatf("%s: loop cycles %0d", name, mark.loop_cycles[ENGINE]));
-    end
+    check_loop(name, seeds, mark);
     $display(
-        "engine %0d %s: %0d seeds, %0d candidates, %0d no-road, %0d halts, %0d drops, loop %0d cycles",
-        ENGINE, name, seeds, n, m.noroad, m.halts, m.drops, mark.loop_cycles[ENGINE]);
+        "engine %0d %s: %0d seeds, %0d candidates, %0d no-road, %0d halts, %0d drops, loop %0d cycles, %0d cycles in all",
+        ENGINE, name, seeds, n, m.noroad, m.halts, m.drops, mark.loop_cycles[ENGINE],
+        end_cycle - first_read);
   endtask
 
-  // Cut after the given number of cycles. The candidates out before the
-  // END must be a prefix of the model's list, every candidate of a seed
-  // hit under the reported prefix must be among them, and a seed hit with a
-  // candidate out puts every seed hit before it into the prefix.
+  // Cut after the given number of cycles. Each seed hit's candidates out
+  // before the END must lead the model's list for that seed hit, and every
+  // seed hit under the reported prefix must be complete. A cut that comes
+  // after the engine has offered its END leaves the event whole.
   task automatic cut_event(input string name, input int seeds, input int layer_hits,
                            input int after);
     event_model_t m;
     lst_mark_t mark;
     int n;
     int prefix;
-    int highest;
+    int out_count[HITS];
     random_tab();
     load_event(seeds, layer_hits);
     model_event(m);
@@ -432,44 +571,25 @@ module tb_engine_bench
     n = items.size() - 2;
     mark = items[items.size()-1].mark;
     prefix = int'(mark.prefix[ENGINE]);
-    highest = 0;
-    check(mark.flags.cut, $sformatf("%s: cut flag missing", name));
-    check(n <= m.cands.size(), $sformatf(
-          "%s: %0d candidates, model has %0d", name, n, m.cands.size()));
-    for (int i = 0; i < n && i < m.cands.size(); i++) begin
-      check(items[i+1].cand == m.cands[i], $sformatf(
-            "%s: candidate %0d is %s, expected %s",
+    check(mark.flags.cut == cut_applied, $sformatf(
+          "%s: cut flag %0d, cut before the END %0d", name, mark.flags.cut, cut_applied));
+    if (!cut_applied) check(prefix == seeds && n == m.cands, $sformatf("%s: late cut", name));
+    check(n <= m.cands, $sformatf("%s: %0d candidates, model has %0d", name, n, m.cands));
+    match_seeds(name, m, out_count);
+    for (int s = 0; s < prefix && s < HITS; s++) begin
+      check(out_count[s] == m.per_seed[s].size(), $sformatf(
+            "%s: seed %0d under prefix %0d has %0d of %0d candidates",
             name,
-            i,
-            cand_text(
-                items[i+1].cand
-            ),
-            cand_text(
-                m.cands[i]
-            )
+            s,
+            prefix,
+            out_count[s],
+            m.per_seed[s].size()
             ));
-      highest = int'(items[i+1].cand.seed_idx);
     end
-    foreach (m.cands[i]) begin
-      if (int'(m.cands[i].seed_idx) < prefix) begin
-        check(i < n, $sformatf(
-              "%s: candidate %0d of seed %0d under prefix %0d is missing",
-              name,
-              i,
-              m.cands[i].seed_idx,
-              prefix
-              ));
-      end
-    end
-    check(prefix >= highest && prefix <= int'(mark.seeds[ENGINE]), $sformatf(
-          "%s: prefix %0d, highest seed out %0d, seeds read %0d",
-          name,
-          prefix,
-          highest,
-          mark.seeds[ENGINE]
-          ));
+    check(prefix <= int'(mark.seeds[ENGINE]), $sformatf(
+          "%s: prefix %0d, seeds read %0d", name, prefix, mark.seeds[ENGINE]));
     $display("engine %0d %s: cut after %0d cycles, prefix %0d of %0d, %0d of %0d candidates",
-             ENGINE, name, after, prefix, seeds, n, m.cands.size());
+             ENGINE, name, after, prefix, seeds, n, m.cands);
   endtask
 
   // Cut while the START item waits for the next stage
@@ -526,12 +646,13 @@ module tb_engine_bench
     seed_count = '0;
     bitmap = '0;
     tag = 0;
+    reordered = 0;
     ready_percent = 70;
     latency_min = 1;
     latency_max = 6;
     req_stall = 20;
     rsp_stall = 20;
-    for (int k = 0; k < READERS; k++) totals[k] = 0;
+    for (int k = 0; k < ROLES; k++) totals[k] = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -568,6 +689,15 @@ module tb_engine_bench
     latency_max = 3;
     full_event("full_speed", 48, 48);
     for (int i = 0; i < 4; i++) full_event($sformatf("random_%0d", i), random_int(1, 128), 80);
+
+    // Lanes finishing out of seed order must have been seen
+    check(LANES == 1 || reordered > 0, "no candidate left out of seed order");
+    for (int r = 0; r < READERS; r++) begin
+      $display("engine %0d reader %0d: %0d requests, %0d hits", ENGINE, r, store_requests[r],
+               store_served[r]);
+      check(store_requests[r] > 0, $sformatf("reader %0d was never used", r));
+    end
+    $display("engine %0d: %0d candidates out after one of a later seed hit", ENGINE, reordered);
     done = 1'b1;
   end
 

@@ -118,6 +118,9 @@ module tb_project_bench
   int        cands_seen;
   int        found_layers;
   int        ties_seen;
+  int        accept_first;
+  int        accept_last;
+  int        accepts;
 
   function automatic string cand_text(input lst_cand_t c);
     string text;
@@ -172,6 +175,9 @@ module tb_project_bench
   always @(posedge clk) begin
     if (rst_n && !flush) begin
       if (in_valid && in_ready) begin
+        if (accept_first < 0) accept_first = cycle;
+        accept_last = cycle;
+        accepts++;
         if (!in.none) begin
           lst_cand_t c;
           if (project_triplet(CFG, tab, ENGINE, in, lists, c)) expected.push_back(c);
@@ -378,6 +384,66 @@ module tb_project_bench
              cands_seen - cands_before, drops_expected - drops_before);
   endtask
 
+  // One triplet per cycle with nothing stalled. Each projection span is one
+  // bin, holding one hit or none, so every layer needs one cycle per triplet.
+  task automatic full_rate(input string phase, input bit empty_layers, input int count);
+    lst_trip_t trips[$];
+    hit_list_t layer_hits[3];
+    int span;
+    random_tab();
+    for (int k = 0; k < 3; k++) begin
+      int layer;
+      layer = layer_index(ENGINE, 3 + k);
+      tab.ing[layer].phi_low = '0;
+      tab.ing[layer].shift = 3'd2;
+      tab.proj[k].pred = '0;
+      tab.proj[k].pred.c_phi0 = coef_t'(4096);
+      tab.proj[k].pred.c_z0 = coef_t'(4096);
+      tab.proj[k].bin_range = '0;
+      tab.proj[k].win_phi = '1;
+      tab.proj[k].win_z = '1;
+      if (!empty_layers) begin
+        for (int i = 0; i < HITS; i++) begin
+          lst_hit_t h;
+          h.id  = hit_id_t'(i);
+          h.bin = bin_t'(2 * i + k % 2);
+          h.phi = phi_t'(4 * int'(h.bin) + 1);
+          h.z   = z_t'(random_int(-100, 100));
+          layer_hits[k].push_back(h);
+        end
+      end
+    end
+    tab.min_hits = 3'd3;
+    set_layers(layer_hits);
+    for (int i = 0; i < count; i++) begin
+      lst_trip_t t;
+      t = random_trip(i, 1'b1, 0, 10);
+      t.par = '0;
+      t.par.phi0 = par_t'(4 * random_int(0, 2 * HITS) + 1);
+      trips.push_back(t);
+    end
+    valid_percent = 100;
+    ready_percent = 100;
+    latency_min = 2;
+    latency_max = 3;
+    req_stall = 0;
+    rsp_stall = 0;
+    accept_first = -1;
+    accepts = 0;
+    send(trips);
+    drain(phase);
+    span = accept_last - accept_first + 1;
+    check(accepts == count && span == count, $sformatf(
+          "%s: %0d triplets taken in %0d cycles", phase, accepts, span));
+    $display("engine %0d %s: %0d triplets taken in %0d cycles", ENGINE, phase, accepts, span);
+    valid_percent = 70;
+    ready_percent = 70;
+    latency_min = 1;
+    latency_max = 6;
+    req_stall = 20;
+    rsp_stall = 20;
+  endtask
+
   initial begin
     lst_trip_t trips[$];
     hit_list_t empty[3];
@@ -464,6 +530,9 @@ module tb_project_bench
       send(some);
       drain("empty");
     end
+
+    full_rate("full_rate_empty", 1'b1, 300);
+    full_rate("full_rate_one_hit", 1'b0, 300);
 
     // Flush in mid-stream, then new work
     random_tab();
