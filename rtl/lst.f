@@ -24,5 +24,8 @@ back/lst_fit_chi.sv
 back/lst_fit.sv
 back/lst_dedup.sv
 back/lst_egress.sv
+csr/lst_csr_pkg.sv
+csr/lst_csr_tables.sv
+csr/lst_csr_counters.sv
 csr/lst_csr.sv
 lst_top.sv

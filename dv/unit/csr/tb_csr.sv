@@ -946,9 +946,9 @@ module tb_csr;
     // Saturation: the window-drop total is preloaded near the top, because
     // counting there takes 2^32 strobes
     @(negedge clk);
-    force u_dut.tot_q[5] = 32'hFFFF_FFF0;
+    force u_dut.u_counters.tot_q[5] = 32'hFFFF_FFF0;
     @(negedge clk);
-    release u_dut.tot_q[5];
+    release u_dut.u_counters.tot_q[5];
     for (int c = 0; c < 4; c++) begin
       @(negedge clk);
       window_drop = '1;
