@@ -1,5 +1,6 @@
 module align_bench
   import lst_pkg::*;
+  import tb_stream_pkg::*;
 #(
     parameter lst_cfg_t CFG  = CFG_DEFAULT,
     parameter string    NAME = "default",
@@ -25,17 +26,13 @@ module align_bench
     window_t      win_y;
   } expect_t;
 
-  logic                 clk;
-  logic                 rst_n;
-  logic                 flush;
+  tb_stream_if bus ();
+  tb_stream_bench #(expect_t) bench;
+
   lst_align_tab_t [1:0] tab;
   bitmap_t              bitmap_x;
   bitmap_t              bitmap_y;
-  logic                 in_valid;
-  logic                 in_ready;
   lst_seed_t            in_seed;
-  logic                 out_valid;
-  logic                 out_ready;
   lst_seedctx_t         out_ctx;
   window_t              win_x;
   window_t              win_y;
@@ -43,36 +40,21 @@ module align_bench
   lst_align #(
       .CFG(CFG)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
+      .clk      (bus.clk),
+      .rst_n    (bus.rst_n),
+      .flush    (bus.flush),
       .tab      (tab),
       .bitmap_x (bitmap_x),
       .bitmap_y (bitmap_y),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
+      .in_valid (bus.in_valid),
+      .in_ready (bus.in_ready),
       .in_seed  (in_seed),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
+      .out_valid(bus.out_valid),
+      .out_ready(bus.out_ready),
       .out_ctx  (out_ctx),
       .win_x    (win_x),
       .win_y    (win_y)
   );
-
-  // CLOCK AND WATCHDOG
-  int cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG && !done) begin
-      $display("%s: watchdog, no progress after %0d cycles", NAME, cycle);
-      failed++;
-      done = 1'b1;
-    end
-  end
 
   // REFERENCE
   function automatic int model_base(input int bin, input lst_align_tab_t entry);
@@ -91,22 +73,8 @@ module align_bench
   endfunction
 
   // SCOREBOARD
-  expect_t expected                                       [$];
-  int      accepts;
-  int      sends;
-  int      first_accept;
-  int      last_accept;
-  int      below;  // windows that start below bin 0
-  int      above;  // windows that reach past the last bin
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("%s: FAIL cycle %0d: %s", NAME, cycle, what);
-    end
-  endfunction
+  int below;  // windows that start below bin 0
+  int above;  // windows that reach past the last bin
 
   function automatic void expect_seed(input lst_seed_t seed);
     expect_t item;
@@ -119,7 +87,7 @@ module align_bench
     item.ctx.base_y = base_t'(base_y);
     item.win_x      = model_window(bitmap_x, base_x, tab[0].reverse);
     item.win_y      = model_window(bitmap_y, base_y, tab[1].reverse);
-    expected.push_back(item);
+    bench.expected.push_back(item);
     foreach (tab[l]) begin
       int base;
       int low;
@@ -132,51 +100,46 @@ module align_bench
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && flush) begin
-      expected.delete();
-    end else if (rst_n) begin
-      if (out_valid && out_ready) begin
-        if (expected.size() == 0) begin
-          check(1'b0, "output with nothing expected");
+  always @(posedge bus.clk) begin
+    if (bus.rst_n && bus.flush) begin
+      bench.expected.delete();
+    end else if (bus.rst_n) begin
+      if (bus.out_valid && bus.out_ready) begin
+        if (bench.expected.size() == 0) begin
+          bench.check(1'b0, "output with nothing expected");
         end else begin
           expect_t item;
-          item = expected.pop_front();
-          check(out_ctx.seed == item.ctx.seed, "seed context");
-          check(out_ctx.base_x == item.ctx.base_x, $sformatf(
-                "base X %0d, expected %0d", int'(out_ctx.base_x), int'(item.ctx.base_x)));
-          check(out_ctx.base_y == item.ctx.base_y, $sformatf(
-                "base Y %0d, expected %0d", int'(out_ctx.base_y), int'(item.ctx.base_y)));
-          check(win_x == item.win_x, $sformatf(
-                "window X %h, expected %h, base %0d reverse %0b",
-                win_x,
-                item.win_x,
-                int'(item.ctx.base_x),
-                tab[0].reverse
-                ));
-          check(win_y == item.win_y, $sformatf(
-                "window Y %h, expected %h, base %0d reverse %0b",
-                win_y,
-                item.win_y,
-                int'(item.ctx.base_y),
-                tab[1].reverse
-                ));
+          item = bench.expected.pop_front();
+          bench.check(out_ctx.seed == item.ctx.seed, "seed context");
+          bench.check(out_ctx.base_x == item.ctx.base_x, $sformatf(
+                      "base X %0d, expected %0d", int'(out_ctx.base_x), int'(item.ctx.base_x)));
+          bench.check(out_ctx.base_y == item.ctx.base_y, $sformatf(
+                      "base Y %0d, expected %0d", int'(out_ctx.base_y), int'(item.ctx.base_y)));
+          bench.check(win_x == item.win_x, $sformatf(
+                      "window X %h, expected %h, base %0d reverse %0b",
+                      win_x,
+                      item.win_x,
+                      int'(item.ctx.base_x),
+                      tab[0].reverse
+                      ));
+          bench.check(win_y == item.win_y, $sformatf(
+                      "window Y %h, expected %h, base %0d reverse %0b",
+                      win_y,
+                      item.win_y,
+                      int'(item.ctx.base_y),
+                      tab[1].reverse
+                      ));
         end
-        sends++;
+        bench.note_send();
       end
-      if (in_valid && in_ready) begin
+      if (bus.in_valid && bus.in_ready) begin
         expect_seed(in_seed);
-        if (accepts == 0) first_accept = cycle;
-        last_accept = cycle;
-        accepts++;
+        bench.note_accept();
       end
     end
   end
 
   // STIMULUS
-  int valid_percent;
-  int ready_percent;
-
   function automatic bitmap_t random_bitmap();
     bitmap_t bitmap;
     int      density;
@@ -229,45 +192,17 @@ module align_bench
     return seed;
   endfunction
 
-  // Sends the seeds and returns once the last one is taken
   task automatic send_seeds(input lst_seed_t seeds[$]);
     foreach (seeds[i]) begin
-      @(negedge clk);
-      while ($urandom_range(
-          99
-      ) >= valid_percent) begin
-        in_valid  = 1'b0;
-        out_ready = ($urandom_range(99) < ready_percent);
-        @(negedge clk);
-      end
-      in_valid  = 1'b1;
-      in_seed   = seeds[i];
-      out_ready = ($urandom_range(99) < ready_percent);
-      #1;
-      while (!in_ready) begin
-        @(negedge clk);
-        out_ready = ($urandom_range(99) < ready_percent);
-        #1;
-      end
+      bench.gap();
+      in_seed = seeds[i];
+      bench.offer();
     end
-    @(negedge clk);
-    in_valid = 1'b0;
+    bench.close();
   endtask
 
   task automatic drain();
-    int cycles;
-    cycles = 0;
-    while (expected.size() != 0 && cycles < 1000) begin
-      @(negedge clk);
-      in_valid  = 1'b0;
-      out_ready = ($urandom_range(99) < ready_percent);
-      cycles++;
-    end
-    repeat (4) begin
-      @(negedge clk);
-      out_ready = 1'b1;
-    end
-    check(expected.size() == 0, $sformatf("%0d seeds never came out", expected.size()));
+    bench.drain(1000, 4, "seeds never came out");
   endtask
 
   // A batch stands for one event, so tables and bitmaps stay fixed while seeds flow
@@ -285,8 +220,8 @@ module align_bench
       if ($urandom_range(1) == 0) seed.hit.bin = bin_t'(table_bin);
       seeds.push_back(seed);
     end
-    valid_percent = valid_pct;
-    ready_percent = ready_pct;
+    bench.valid_percent = valid_pct;
+    bench.ready_percent = ready_pct;
     send_seeds(seeds);
     drain();
   endtask
@@ -298,7 +233,7 @@ module align_bench
     for (int b = 0; b < batches; b++) begin
       run_batch($urandom_range(40, 1), $urandom_range(100, 30), $urandom_range(100, 20));
     end
-    check(below > 100 && above > 100, "random: too few windows across the edges");
+    bench.check(below > 100 && above > 100, "random: too few windows across the edges");
     $display("%s: random: %0d batches, %0d windows across bin 0, %0d across the last bin", NAME,
              batches, below, above);
   endtask
@@ -308,8 +243,8 @@ module align_bench
     lst_seed_t seeds [$];
     int        count;
     count = 0;
-    valid_percent = 100;
-    ready_percent = 100;
+    bench.valid_percent = 100;
+    bench.ready_percent = 100;
     bitmap_x = random_bitmap();
     bitmap_y = random_bitmap();
     for (int base = -WIDTH - 3; base <= BINS + 3; base++) begin
@@ -349,66 +284,71 @@ module align_bench
   task automatic test_rate(input int count);
     lst_seed_t seeds[$];
     for (int i = 0; i < count; i++) seeds.push_back(random_seed());
-    valid_percent = 100;
-    ready_percent = 100;
-    accepts = 0;
+    bench.valid_percent = 100;
+    bench.ready_percent = 100;
+    bench.clear_counts();
     send_seeds(seeds);
     drain();
-    check(last_accept - first_accept == count - 1, "rate: one seed hit per cycle");
-    $display("%s: rate: %0d seed hits in %0d cycles", NAME, count, last_accept - first_accept + 1);
+    bench.check(bench.last_accept - bench.first_accept == count - 1,
+                "rate: one seed hit per cycle");
+    $display("%s: rate: %0d seed hits in %0d cycles", NAME, count,
+             bench.last_accept - bench.first_accept + 1);
   endtask
 
   task automatic test_flush(input int trials);
     for (int t = 0; t < trials; t++) begin
       lst_seed_t seeds[$];
       repeat ($urandom_range(5, 1)) seeds.push_back(random_seed());
-      valid_percent = 100;
-      ready_percent = 20;
+      bench.valid_percent = 100;
+      bench.ready_percent = 20;
       send_seeds(seeds);
-      repeat ($urandom_range(3)) @(negedge clk);
-      flush     = 1'b1;
-      in_valid  = 1'($urandom_range(1));
-      out_ready = 1'($urandom_range(1));
-      @(negedge clk);
-      flush    = 1'b0;
-      in_valid = 1'b0;
+      repeat ($urandom_range(3)) @(negedge bus.clk);
+      bus.flush     = 1'b1;
+      bus.in_valid  = 1'($urandom_range(1));
+      bus.out_ready = 1'($urandom_range(1));
+      @(negedge bus.clk);
+      bus.flush    = 1'b0;
+      bus.in_valid = 1'b0;
       repeat (4) begin
         #1;
-        check(!out_valid, "flush: nothing comes out after a flush");
-        @(negedge clk);
+        bench.check(!bus.out_valid, "flush: nothing comes out after a flush");
+        @(negedge bus.clk);
       end
       run_batch(8, 80, 80);
     end
     $display("%s: flush: %0d trials", NAME, trials);
   endtask
 
-  initial begin
-    void'($urandom(SEED));
-    rst_n     = 1'b0;
-    flush     = 1'b0;
-    tab       = '0;
-    bitmap_x  = '0;
-    bitmap_y  = '0;
-    in_valid  = 1'b0;
-    in_seed   = '0;
-    out_ready = 1'b0;
-    done      = 1'b0;
-    passed    = 0;
-    failed    = 0;
-    cycle     = 0;
-    accepts   = 0;
-    sends     = 0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-
+  task automatic run_tests();
+    bench.reset();
     $display("%s: lst_align, %0d bins, %0d-bin window", NAME, BINS, WIDTH);
     test_edges();
     test_rate(500);
     test_random(1500);
     test_flush(40);
-    $display("%s: %0d checks passed, %0d failed", NAME, passed, failed);
-    done = 1'b1;
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    bench    = new(NAME, bus);
+    tab      = '0;
+    bitmap_x = '0;
+    bitmap_y = '0;
+    in_seed  = '0;
+    done     = 1'b0;
+    passed   = 0;
+    failed   = 0;
+    below    = 0;
+    above    = 0;
+    fork
+      run_tests();
+      bench.watchdog(WATCHDOG);
+    join_any
+    bench.finished = 1'b1;
+    bench.summary();
+    passed = bench.passed;
+    failed = bench.failed;
+    done   = 1'b1;
   end
 
 endmodule

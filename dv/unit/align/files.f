@@ -1,5 +1,7 @@
 ../../../rtl/pkg/lst_pkg.sv
 ../../../rtl/engine/lst_shifter.sv
 ../../../rtl/engine/lst_align.sv
+../common/tb_stream_if.sv
+../common/tb_stream_pkg.sv
 align_bench.sv
 tb_align.sv

@@ -1,5 +1,6 @@
 module coinc_bench
   import lst_pkg::*;
+  import tb_stream_pkg::*;
 #(
     parameter lst_cfg_t CFG  = CFG_DEFAULT,
     parameter string    NAME = "default",
@@ -23,52 +24,33 @@ module coinc_bench
     roads_t       roads;
   } expect_t;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         flush;
+  tb_stream_if bus ();
+  tb_stream_bench #(expect_t) bench;
+
   lst_map_entry_t [ENTRIES-1:0] map;
-  logic                         in_valid;
-  logic                         in_ready;
   lst_seedctx_t                 in_ctx;
   window_t                      win_x;
   window_t                      win_y;
-  logic                         out_valid;
-  logic                         out_ready;
   lst_seedctx_t                 out_ctx;
   roads_t                       roads;
 
   lst_coinc #(
       .CFG(CFG)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
+      .clk      (bus.clk),
+      .rst_n    (bus.rst_n),
+      .flush    (bus.flush),
       .map      (map),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
+      .in_valid (bus.in_valid),
+      .in_ready (bus.in_ready),
       .in_ctx   (in_ctx),
       .win_x    (win_x),
       .win_y    (win_y),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
+      .out_valid(bus.out_valid),
+      .out_ready(bus.out_ready),
       .out_ctx  (out_ctx),
       .roads    (roads)
   );
-
-  // CLOCK AND WATCHDOG
-  int cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG && !done) begin
-      $display("%s: watchdog, no progress after %0d cycles", NAME, cycle);
-      failed++;
-      done = 1'b1;
-    end
-  end
 
   // REFERENCE
   function automatic bit window_bit(input window_t window, input int position, input bit negative);
@@ -97,52 +79,34 @@ module coinc_bench
   endfunction
 
   // SCOREBOARD
-  expect_t expected     [    $];
-  int      accepts;
-  int      first_accept;
-  int      last_accept;
-  int      fired        [ROADS];
+  int fired[ROADS];
 
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("%s: FAIL cycle %0d: %s", NAME, cycle, what);
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n && flush) begin
-      expected.delete();
-    end else if (rst_n) begin
-      if (out_valid && out_ready) begin
-        if (expected.size() == 0) begin
-          check(1'b0, "output with nothing expected");
+  always @(posedge bus.clk) begin
+    if (bus.rst_n && bus.flush) begin
+      bench.expected.delete();
+    end else if (bus.rst_n) begin
+      if (bus.out_valid && bus.out_ready) begin
+        if (bench.expected.size() == 0) begin
+          bench.check(1'b0, "output with nothing expected");
         end else begin
           expect_t item;
-          item = expected.pop_front();
-          check(out_ctx == item.ctx, "context");
-          check(roads == item.roads, $sformatf("roads %h, expected %h", roads, item.roads));
+          item = bench.expected.pop_front();
+          bench.check(out_ctx == item.ctx, "context");
+          bench.check(roads == item.roads, $sformatf("roads %h, expected %h", roads, item.roads));
           for (int r = 0; r < ROADS; r++) fired[r] += int'(item.roads[r]);
         end
       end
-      if (in_valid && in_ready) begin
+      if (bus.in_valid && bus.in_ready) begin
         expect_t item;
         item.ctx   = in_ctx;
         item.roads = model_roads(win_x, win_y);
-        expected.push_back(item);
-        if (accepts == 0) first_accept = cycle;
-        last_accept = cycle;
-        accepts++;
+        bench.expected.push_back(item);
+        bench.note_accept();
       end
     end
   end
 
   // STIMULUS
-  int valid_percent;
-  int ready_percent;
-
   function automatic window_t random_window(input int density);
     window_t window;
     for (int p = 0; p < WIDTH; p++) window[p] = ($urandom_range(99) < density);
@@ -181,47 +145,19 @@ module coinc_bench
     return ctx;
   endfunction
 
-  // Sends windows and returns once the last pair is taken
   task automatic send_windows(input window_t x[$], input window_t y[$]);
     foreach (x[i]) begin
-      @(negedge clk);
-      while ($urandom_range(
-          99
-      ) >= valid_percent) begin
-        in_valid  = 1'b0;
-        out_ready = ($urandom_range(99) < ready_percent);
-        @(negedge clk);
-      end
-      in_valid  = 1'b1;
-      in_ctx    = random_ctx();
-      win_x     = x[i];
-      win_y     = y[i];
-      out_ready = ($urandom_range(99) < ready_percent);
-      #1;
-      while (!in_ready) begin
-        @(negedge clk);
-        out_ready = ($urandom_range(99) < ready_percent);
-        #1;
-      end
+      bench.gap();
+      in_ctx = random_ctx();
+      win_x  = x[i];
+      win_y  = y[i];
+      bench.offer();
     end
-    @(negedge clk);
-    in_valid = 1'b0;
+    bench.close();
   endtask
 
   task automatic drain();
-    int cycles;
-    cycles = 0;
-    while (expected.size() != 0 && cycles < 1000) begin
-      @(negedge clk);
-      in_valid  = 1'b0;
-      out_ready = ($urandom_range(99) < ready_percent);
-      cycles++;
-    end
-    repeat (3) begin
-      @(negedge clk);
-      out_ready = 1'b1;
-    end
-    check(expected.size() == 0, $sformatf("%0d vectors never came out", expected.size()));
+    bench.drain(1000, 3, "vectors never came out");
   endtask
 
   // A batch stands for one event, so the map stays fixed while windows flow
@@ -235,8 +171,8 @@ module coinc_bench
       x.push_back(random_window(density));
       y.push_back(random_window(density));
     end
-    valid_percent = valid_pct;
-    ready_percent = ready_pct;
+    bench.valid_percent = valid_pct;
+    bench.ready_percent = ready_pct;
     send_windows(x, y);
     drain();
   endtask
@@ -250,7 +186,7 @@ module coinc_bench
     end
     never = 0;
     foreach (fired[r]) never += (fired[r] == 0);
-    check(never == 0, $sformatf("random: %0d roads never fired", never));
+    bench.check(never == 0, $sformatf("random: %0d roads never fired", never));
     $display("%s: random: %0d batches", NAME, batches);
   endtask
 
@@ -268,12 +204,12 @@ module coinc_bench
     end
     x.push_back('1);
     y.push_back('1);
-    valid_percent = 100;
-    ready_percent = 100;
+    bench.valid_percent = 100;
+    bench.ready_percent = 100;
     foreach (fired[r]) fired[r] = 0;
     send_windows(x, y);
     drain();
-    foreach (fired[r]) check(fired[r] == 1, $sformatf("all roads: road %0d", r));
+    foreach (fired[r]) bench.check(fired[r] == 1, $sformatf("all roads: road %0d", r));
     $display("%s: all roads: %0d roads fired on full windows", NAME, ROADS);
   endtask
 
@@ -293,8 +229,8 @@ module coinc_bench
       x.push_back(window_t'(1) << p);
       y.push_back('1);
     end
-    valid_percent = 100;
-    ready_percent = 100;
+    bench.valid_percent = 100;
+    bench.ready_percent = 100;
     send_windows(x, y);
     drain();
     $display("%s: window end: %0d single-bit windows", NAME, WIDTH);
@@ -307,13 +243,14 @@ module coinc_bench
       x.push_back(random_window(20));
       y.push_back(random_window(20));
     end
-    valid_percent = 100;
-    ready_percent = 100;
-    accepts = 0;
+    bench.valid_percent = 100;
+    bench.ready_percent = 100;
+    bench.clear_counts();
     send_windows(x, y);
     drain();
-    check(last_accept - first_accept == count - 1, "rate: one vector per cycle");
-    $display("%s: rate: %0d vectors in %0d cycles", NAME, count, last_accept - first_accept + 1);
+    bench.check(bench.last_accept - bench.first_accept == count - 1, "rate: one vector per cycle");
+    $display("%s: rate: %0d vectors in %0d cycles", NAME, count,
+             bench.last_accept - bench.first_accept + 1);
   endtask
 
   task automatic test_flush(input int trials);
@@ -326,52 +263,54 @@ module coinc_bench
         x.push_back(random_window(50));
         y.push_back(random_window(50));
       end
-      valid_percent = 100;
-      ready_percent = 20;
+      bench.valid_percent = 100;
+      bench.ready_percent = 20;
       send_windows(x, y);
-      flush     = 1'b1;
-      in_valid  = 1'($urandom_range(1));
-      out_ready = 1'($urandom_range(1));
-      @(negedge clk);
-      flush    = 1'b0;
-      in_valid = 1'b0;
+      bus.flush     = 1'b1;
+      bus.in_valid  = 1'($urandom_range(1));
+      bus.out_ready = 1'($urandom_range(1));
+      @(negedge bus.clk);
+      bus.flush    = 1'b0;
+      bus.in_valid = 1'b0;
       repeat (3) begin
         #1;
-        check(!out_valid, "flush: nothing comes out after a flush");
-        @(negedge clk);
+        bench.check(!bus.out_valid, "flush: nothing comes out after a flush");
+        @(negedge bus.clk);
       end
       run_batch(5, 80, 80);
     end
     $display("%s: flush: %0d trials", NAME, trials);
   endtask
 
-  initial begin
-    void'($urandom(SEED));
-    rst_n     = 1'b0;
-    flush     = 1'b0;
-    map       = '0;
-    in_valid  = 1'b0;
-    in_ctx    = '0;
-    win_x     = '0;
-    win_y     = '0;
-    out_ready = 1'b0;
-    done      = 1'b0;
-    passed    = 0;
-    failed    = 0;
-    cycle     = 0;
-    accepts   = 0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-
+  task automatic run_tests();
+    bench.reset();
     $display("%s: lst_coinc, %0d roads, %0d-bin window", NAME, ROADS, WIDTH);
     test_all_roads();
     test_window_end();
     test_rate(500);
     test_random(1500);
     test_flush(40);
-    $display("%s: %0d checks passed, %0d failed", NAME, passed, failed);
-    done = 1'b1;
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    bench  = new(NAME, bus);
+    map    = '0;
+    in_ctx = '0;
+    win_x  = '0;
+    win_y  = '0;
+    done   = 1'b0;
+    passed = 0;
+    failed = 0;
+    fork
+      run_tests();
+      bench.watchdog(WATCHDOG);
+    join_any
+    bench.finished = 1'b1;
+    bench.summary();
+    passed = bench.passed;
+    failed = bench.failed;
+    done   = 1'b1;
   end
 
 endmodule
