@@ -10,6 +10,13 @@ RUNJOBS   ?= 4
 SEED      ?= 1
 TIMEOUT   ?= 600
 
+# Each CI target records its verdict and its finishing time, counted from the
+# start of this make, for the summary target
+MAKE_START := $(shell date +%s)
+record = mkdir -p $(BUILD)/status; \
+  if [ $(2) -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+  echo "$$verdict $$(( $$(date +%s) - $(MAKE_START) ))" > $(BUILD)/status/$(1)
+
 RTL_F := rtl/lst.f
 VLT   := rtl/lint.vlt
 
@@ -23,12 +30,13 @@ test_dir    = $(if $(filter top,$1),dv/tb,dv/unit/$1)
 SBY_FILES  := $(wildcard dv/formal/*/*.sby)
 PROOFS     := $(patsubst dv/formal/%.sby,%,$(SBY_FILES))
 
-.PHONY: all lint lint-default lint-minimal elab test formal mutants clean FORCE
+.PHONY: all lint lint-default lint-minimal elab test formal mutants summary clean FORCE
 
 all: lint elab test
 
 # LINT
 lint: lint-default lint-minimal
+	@$(call record,lint,0)
 
 lint-default:
 	$(VERILATOR) --lint-only -Wall --assert $(VLT) -F $(RTL_F) --top-module $(TOP)
@@ -57,8 +65,9 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP); \
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)' \
-	  || { echo "elab: $(TOP) failed, see $(BUILD)/elab/yosys.log"; exit 1; }
+	  || { echo "elab: $(TOP) failed, see $(BUILD)/elab/yosys.log"; $(call record,elab,1); exit 1; }
 	@echo "elab: $(TOP) clean"
+	@$(call record,elab,0)
 
 # TEST
 # Each run of a testbench passes only if it exits 0 and closes with a
@@ -66,10 +75,11 @@ elab:
 # lists one run per line as a name and its plusargs; an executable prep
 # file is called first with the build folder as its argument. Runs start
 # in the build folder, up to RUNJOBS at a time, and get the repository root
-# as +root.
-# The summary waits for lint and elab when they run in the same call, so
-# that its closing line comes last.
-test: $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS))) | $(filter lint elab,$(MAKECMDGOALS))
+# as +root. With coverage among the goals the same builds and runs also
+# collect coverage (see dv/cover/coverage.mk).
+TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS)))
+
+test: $(TEST_RESULTS)
 	@pass=0; fail=0; known=0; \
 	for r in $^; do \
 	  while read -r verdict name log; do \
@@ -86,25 +96,28 @@ test: $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS))) | $(filter lint
 	done; \
 	[ $$known -eq 0 ] || echo "$$known failed as known issues, each listed in dv/known_issues.txt"; \
 	echo "$$pass passed, $$((fail - known)) failed"; \
-	[ $$fail -eq $$known ] && [ $$((pass + fail)) -gt 0 ]
+	[ $$fail -eq $$known ] && [ $$((pass + fail)) -gt 0 ]; status=$$?; \
+	$(call record,test,$$status); exit $$status
 
 $(BUILD)/test/%/results: FORCE
 	@mkdir -p $(BUILD)/test/$*
 	@out=$(BUILD)/test/$*; dir=$(call test_dir,$*); : > $$out/results; \
+	rm -rf $$out/dat $$out/build.failed; mkdir -p $$out/dat; \
 	if [ -f $$dir/runs ]; then grep -Ev '^\s*(#|$$)' $$dir/runs > $$out/runs; \
 	else echo "$*" > $$out/runs; fi; \
 	ok=1; \
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
-	  -j $(VJOBS) -Mdir $$out/obj -o sim -F $$dir/files.f --top-module tb_$* \
-	  > $$out/build.log 2>&1 || { ok=0; echo "$*: build failed, see $$out/build.log"; }; \
+	  $(call cov_build,$*) -j $(VJOBS) -Mdir $$out/obj -o sim -F $$dir/files.f --top-module tb_$* \
+	  > $$out/build.log 2>&1 || { ok=0; touch $$out/build.failed; \
+	  echo "$*: build failed, see $$out/build.log"; }; \
 	if [ $$ok = 1 ] && [ -x $$dir/prep ]; then \
-	  $$dir/prep $$out > $$out/prep.log 2>&1 || { ok=0; echo "$*: prep failed, see $$out/prep.log"; }; \
+	  PYTHONDONTWRITEBYTECODE=1 $$dir/prep $$out > $$out/prep.log 2>&1 || { ok=0; echo "$*: prep failed, see $$out/prep.log"; }; \
 	fi; \
 	running=0; \
 	while read -r run args; do \
 	  name=$*; [ "$$run" = "$*" ] || name=$*/$$run; \
 	  ( if [ $$ok = 1 ] && (cd $$out && timeout $(TIMEOUT) obj/sim +verilator+rand+reset+2 \
-	        +verilator+seed+$(SEED) +root=$(CURDIR) $$args) > $$out/$$run.log 2>&1 \
+	        +verilator+seed+$(SEED) $(call cov_run,$$run) +root=$(CURDIR) $$args) > $$out/$$run.log 2>&1 \
 	      && grep -Eq '^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$$' $$out/$$run.log; then \
 	      echo "PASS $$name" > $$out/$$run.result; \
 	    else \
@@ -116,28 +129,60 @@ $(BUILD)/test/%/results: FORCE
 	wait; \
 	while read -r run args; do cat $$out/$$run.result >> $$out/results; done < $$out/runs
 
-# COVERAGE (outside CI)
+# COVERAGE
 include dv/cover/coverage.mk
 
 # FORMAL
+# sby runs in the folder of its .sby file, so [files] paths are relative to
+# it, and exits non-zero on a failed, undecided or errored task. A proof
+# that has not finished after FORMAL_TIMEOUT seconds is stopped and fails.
+# Each task reports its engine and its bound, read from the configuration
+# that sby writes into the task folder.
+FORMAL_TIMEOUT ?= 900
+
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOFS)))
 	@pass=0; fail=0; \
 	for r in $^; do \
-	  read -r verdict name < $$r; echo "$$verdict  $$name"; \
-	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  while read -r verdict name detail; do \
+	    printf '%-5s %-20s %s\n' "$$verdict" "$$name" "$$detail"; \
+	    if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  done < $$r; \
 	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+	echo "formal: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]; status=$$?; \
+	$(call record,formal,$$status); exit $$status
 
-# sby runs in the folder of its .sby file, so [files] paths are relative to
-# it, and exits non-zero on a failed, undecided or errored task
+FORMAL_TASK = awk ' \
+  /^\[/ { section = $$1; next } \
+  section == "[options]" && $$1 == "mode" { mode = $$2 } \
+  section == "[options]" && $$1 == "depth" { depth = $$2 } \
+  section == "[engines]" && NF { engines = engines (engines ? "; " : "") $$0 } \
+  END { \
+    if (depth == "") depth = 20; \
+    if (mode == "prove" && engines ~ /^smtbmc/) bound = "unbounded (k-induction, depth " depth ")"; \
+    else if (mode == "prove") bound = "unbounded"; \
+    else bound = mode ", depth " depth; \
+    print engines ", " bound \
+  }'
+
 $(BUILD)/formal/%.result: FORCE
 	@mkdir -p $(dir $@)
-	@if (cd $(dir dv/formal/$*) && TMPDIR=/tmp $(SBY) -f --prefix $(abspath $(BUILD)/formal/$*) \
-	    $(notdir $*).sby) > $(BUILD)/formal/$*.log 2>&1; then \
-	  echo "PASS $*" > $@; \
-	else \
-	  echo "FAIL $*" > $@; echo "$*: see $(BUILD)/formal/$*.log"; \
+	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*; start=$$(date +%s); \
+	(cd $(dir dv/formal/$*) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	  --prefix $(abspath $(BUILD)/formal/$*) $(notdir $*).sby) > $(BUILD)/formal/$*.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); : > $@; \
+	for task in $(BUILD)/formal/$* $(BUILD)/formal/$*_*; do \
+	  [ -f $$task/config.sby ] || continue; \
+	  task_name=$${task#$(BUILD)/formal/$*}; name="$* $${task_name#_}"; \
+	  verdict=$$(awk '{ print $$1; exit }' $$task/status 2>/dev/null); \
+	  [ $$status -eq 124 ] && verdict=TIMEOUT; \
+	  case "$$verdict" in PASS) result=PASS ;; *) result=FAIL ;; esac; \
+	  echo "$$result $$name $$($(FORMAL_TASK) $$task/config.sby), $${verdict:-no status}, $$seconds s" >> $@; \
+	done; \
+	if [ $$status -eq 124 ]; then \
+	  echo "FAIL $* stopped after the time-out of $(FORMAL_TIMEOUT) s" >> $@; \
+	elif [ $$status -ne 0 ] || [ ! -s $@ ]; then \
+	  echo "FAIL $* sby exit $$status, see $(BUILD)/formal/$*.log" >> $@; \
 	fi
 
 # MUTANTS
@@ -148,8 +193,24 @@ MUTANT_TABLE ?= dv/mutants/table.tsv
 MUTANT_JOBS  ?= 2
 
 mutants:
-	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
-	  --vjobs $(VJOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS)
+	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
+	  --vjobs $(VJOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS); status=$$?; \
+	$(call record,mutants,$$status); exit $$status
+
+# SUMMARY
+# Verdicts of the CI targets of the last make, in the order CI runs them
+CI_TARGETS := lint elab test coverage formal mutants
+
+summary:
+	@pass=0; fail=0; \
+	for target in $(CI_TARGETS); do \
+	  read -r verdict seconds < $(BUILD)/status/$$target 2>/dev/null || { verdict=FAIL; seconds=; }; \
+	  if [ -n "$$seconds" ]; then at="finished $$seconds s after the start"; else at="failed before its verdict"; fi; \
+	  printf '%-5s %-9s %s\n' "$$verdict" "$$target" "$$at"; \
+	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "ci: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 # SYNTHESIS AND LAYOUT (outside CI)
 include syn/Makefile.inc

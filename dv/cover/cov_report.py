@@ -12,20 +12,41 @@ EXCLUDED_FOLDERS = {
     "rtl/macro/": "simulation models of the ASAP7 macros, replaced by the macros in layout",
     "rtl/pkg/": "declarations only",
 }
+PACKAGE_REASON = "package, declarations only"
 SIM_ONLY_REASON = "assertions and their checking logic under `ifndef SYNTHESIS"
+COVER_FILE = "dv/cover/lst_cover.sv"
 
 
 def read_points(path):
+    """Points of a merged coverage data file. A line that does not parse is
+    an error, because a point lost here would shift the figures."""
     points = []
     with open(path) as data:
-        for line in data:
-            if not line.startswith("C '"):
+        header = data.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            raise ValueError(f"{path}: not a coverage data file")
+        for number, line in enumerate(data, 2):
+            if not line.strip() or line.startswith("#"):
                 continue
+            if not line.startswith("C '"):
+                raise ValueError(f"{path}:{number}: unknown record")
             key, count = line[3:].rstrip().rsplit("' ", 1)
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+            if "f" not in fields or "l" not in fields:
+                raise ValueError(f"{path}:{number}: point without file or line")
             fields["f"] = os.path.normpath(fields["f"])
             points.append((fields, int(count)))
     return points
+
+
+def cover_names(path):
+    with open(path) as source:
+        return re.findall(r"^\s*(c_\w+)\s*:", source.read(), re.MULTILINE)
+
+
+def has_module(path):
+    with open(path) as source:
+        return re.search(r"^\s*module\b", source.read(), re.MULTILINE) is not None
 
 
 def point_lines(fields):
@@ -99,29 +120,48 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
     parser.add_argument("--files", default="rtl/lst.f")
-    parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--waivers", default="dv/cover/waivers.txt")
     parser.add_argument("--min", type=float, default=90.0)
     args = parser.parse_args()
 
     problems = []
     files = rtl_files(args.files)
-    measured = [name for name in files
-                if not any(name.startswith(folder) for folder in EXCLUDED_FOLDERS)]
+    measured = [
+        name for name in files
+        if not any(name.startswith(folder) for folder in EXCLUDED_FOLDERS) and has_module(name)
+    ]
     waivers, errors = read_waivers(args.waivers)
     problems.extend(errors)
+    try:
+        points = read_points(args.data)
+    except (OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        print("coverage: failed")
+        return 1
 
     # EXCLUSIONS
     excluded = collections.defaultdict(list)
     exclusions = []
     for folder, reason in EXCLUDED_FOLDERS.items():
         exclusions.append(f"{folder}*: {reason}")
+    for name in files:
+        if name not in measured and not any(name.startswith(f) for f in EXCLUDED_FOLDERS):
+            exclusions.append(f"{name}: {PACKAGE_REASON}")
     for name in measured:
         for first, last in sim_only_ranges(name):
             excluded[name].append((first, last))
             exclusions.append(f"{name}:{first}-{last}: {SIM_ONLY_REASON}")
     for name, first, last, reason in waivers:
+        if name not in measured:
+            problems.append(f"waiver for {name}, which is not a measured RTL file")
+            continue
+        with open(name) as source:
+            text = source.read().split("\n")
+        if last > len(text) or first > last:
+            problems.append(f"waiver {name}:{first}-{last} is past the end of the file")
+            continue
         excluded[name].append((first, last))
-        exclusions.append(f"{name}:{first}-{last}: {reason}")
+        exclusions.append(f"{name}:{first}-{last}: {reason} [{text[first - 1].strip()}]")
 
     def is_excluded(name, line):
         return any(first <= line <= last for first, last in excluded[name])
@@ -130,10 +170,10 @@ def main():
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     covers = {}
-    for fields, count in read_points(args.data):
+    for fields, count in points:
         name = fields["f"]
         if fields.get("t") == "user":
-            if name.startswith("dv/cover/"):
+            if name == COVER_FILE:
                 covers[fields["o"]] = covers.get(fields["o"], 0) + count
             continue
         if name not in measured:
@@ -146,7 +186,7 @@ def main():
             branches[name][key] = branches[name].get(key, False) or count > 0
 
     # PER MODULE
-    print(f"{'module':<16} {'lines':<22} {'branches':<22}")
+    print(f"{'module':<18} {'lines':<22} {'branches':<22}")
     totals = [0, 0, 0, 0]
     for name in measured:
         line_hit = sum(lines[name].values())
@@ -154,22 +194,32 @@ def main():
         counts = [line_hit, len(lines[name]), branch_hit, len(branches[name])]
         totals = [a + b for a, b in zip(totals, counts)]
         module = os.path.splitext(os.path.basename(name))[0]
-        print(f"{module:<16} {percent(counts[0], counts[1]):<22} {percent(counts[2], counts[3]):<22}")
-    print(f"{'total':<16} {percent(totals[0], totals[1]):<22} {percent(totals[2], totals[3]):<22}")
+        print(f"{module:<18} {percent(counts[0], counts[1]):<22} "
+              f"{percent(counts[2], counts[3]):<22}")
+        if not lines[name]:
+            problems.append(f"no line coverage data for {name}")
+    print(f"{'total':<18} {percent(totals[0], totals[1]):<22} {percent(totals[2], totals[3]):<22}")
 
     print("\nexclusions:")
     for text in exclusions:
         print(f"  {text}")
 
     print("\ncover points:")
-    for name, count in sorted(covers.items()):
-        print(f"  {'hit ' if count else 'MISS'}  {name:<24} {count}")
-    if not covers:
-        problems.append("no cover point data from the top-level testbench")
+    for name in cover_names(COVER_FILE):
+        count = covers.pop(name, None)
+        if count is None:
+            problems.append(f"cover point {name} has no data")
+        elif count == 0:
+            problems.append(f"cover point {name} missed")
+        print(f"  {'hit ' if count else 'MISS'}  {name:<24} {count if count is not None else 'no data'}")
+    for name in covers:
+        problems.append(f"cover point {name} is not in {COVER_FILE}")
 
     for kind, hit, total in (("lines", totals[0], totals[1]), ("branches", totals[2], totals[3])):
-        if total == 0 or 100.0 * hit / total < args.min:
-            problems.append(f"total {kind} under {args.min:g}%")
+        if total == 0:
+            problems.append(f"no {kind} in the coverage data")
+        elif 100.0 * hit / total < args.min:
+            problems.append(f"total {kind} {100.0 * hit / total:.1f}% under {args.min:g}%")
     for text in problems:
         print(f"coverage: {text}")
     print("coverage: " + ("failed" if problems else "passed"))
