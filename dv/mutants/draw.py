@@ -387,6 +387,24 @@ def write_table(path, rows):
             out.write("\t".join(row[c] for c in COLUMNS) + "\n")
 
 
+# The drawn line and the one before it, so that the runner finds a row again
+# after its line has moved or its file has been split
+LINE_COLUMNS = ["id", "file", "line", "before", "text"]
+
+
+def add_lines(path, root, rows):
+    if not path.exists():
+        path.write_text("\t".join(LINE_COLUMNS) + "\n")
+    with open(path, "a") as out:
+        for row in rows:
+            source = (root / row["file"]).read_text().split("\n")
+            number = int(row["line"])
+            before = next((text.strip() for text in reversed(source[:number - 1]) if text.strip()),
+                          "")
+            fields = [row["id"], row["file"], row["line"], before, source[number - 1].strip()]
+            out.write("\t".join(fields) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults for the mutant table.")
     action = parser.add_mutually_exclusive_group()
@@ -394,6 +412,7 @@ def main():
                         help="write a new table of N rows (30 by default)")
     action.add_argument("--add", type=int, metavar="N", help="append N rows to the table")
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.tsv")
+    parser.add_argument("--lines", type=Path, default=ROOT / "dv" / "mutants" / "lines.tsv")
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--files", nargs="+", help="RTL files to draw from instead of rtl/lst.f")
     parser.add_argument("--seed", default="1")
@@ -461,7 +480,8 @@ def main():
           f"{len(rows)} rows, {controls} control, {len(rows) - controls} datapath")
     if args.draw is not None or args.add is not None:
         write_table(args.table, rows)
-        print(f"wrote {args.table}")
+        add_lines(args.lines, root, rows[len(existing):])
+        print(f"wrote {args.table} and {args.lines}")
 
 
 if __name__ == "__main__":

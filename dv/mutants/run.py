@@ -9,29 +9,38 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import draw  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "class", "waiver"]
+LINE_COLUMNS = draw.LINE_COLUMNS
 MAX_WAIVERS = 2
 RESULT_LINE = re.compile(r"^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$", re.MULTILINE)
 
+# Outcomes that pass, that take the row out of the table, and that fail
+ACCEPTED = ("killed", "equivalent", "waived")
+DROPPED = ("not built", "text gone")
 
-def read_table(path):
-    if not path.is_file():
-        sys.exit(f"mutants: no table {path} (dv/mutants/draw.py --draw writes it)")
+
+def read_tsv(path, columns):
     lines = path.read_text().rstrip("\n").split("\n")
     header = lines[0].split("\t")
-    if header != COLUMNS:
-        sys.exit(f"mutants: {path} has columns {header}, expected {COLUMNS}")
+    if header != columns:
+        sys.exit(f"mutants: {path} has columns {header}, expected {columns}")
     rows = []
     for number, line in enumerate(lines[1:], start=2):
         fields = line.split("\t")
-        if len(fields) != len(COLUMNS):
+        if len(fields) != len(columns):
             sys.exit(f"mutants: {path}:{number} has {len(fields)} columns")
-        rows.append(dict(zip(COLUMNS, fields)))
+        rows.append(dict(zip(columns, fields)))
     return rows
 
 
-# COPY AND CHANGE
+def normal(text):
+    return " ".join(text.split())
+
+
+# COPY
 def make_copy(root, work):
     """Copy rtl/ and dv/ so that every relative path of the file lists and
     of the testbench's +root resolves inside the copy."""
@@ -43,28 +52,89 @@ def make_copy(root, work):
     shutil.copytree(root / "dv", work / "dv", ignore=ignore)
 
 
-def apply_fault(work, row):
-    path = work / row["file"]
-    if not path.is_file():
-        return f"no file {row['file']}"
-    lines = path.read_text().split("\n")
-    number = int(row["line"])
-    if number < 1 or number > len(lines):
-        return f"no line {number}"
-    found = lines[number - 1].count(row["old"])
-    if found != 1:
-        elsewhere = [n for n, text in enumerate(lines, start=1) if row["old"] in text]
-        hint = f", text now on line {elsewhere[0]}" if len(elsewhere) == 1 else ""
-        return f"old text found {found} times on its line{hint}"
+# FINDING THE LINE
+class Unplaced(Exception):
+
+    def __init__(self, outcome, detail):
+        super().__init__(detail)
+        self.outcome = outcome
+        self.detail = detail
+
+
+def unit_files(root, row):
+    files = [path for path in draw.unit_files(root) if draw.unit_of(path) == row["unit"]]
+    if row["file"] not in files and (root / row["file"]).is_file():
+        files.insert(0, row["file"])
+    return files
+
+
+def previous_code(lines, index):
+    for text in reversed(lines[:index]):
+        if text.strip():
+            return text.strip()
+    return ""
+
+
+def place(root, row, drawn):
+    """Find the row's line in its unit's files, which may have moved or been
+    split since the draw. The drawn line, with the line before it to tell
+    repeated lines apart, is looked for first, then the old text alone.
+    Returns (file, line number, note)."""
+    sites = []
+    for path in unit_files(root, row):
+        lines = (root / path).read_text().split("\n")
+        for candidate in draw.candidates(root, path, row["unit"]):
+            if candidate["raw"].count(row["old"]) == 1:
+                number = candidate["line"]
+                sites.append((path, number, candidate["raw"], previous_code(lines, number - 1)))
+
+    def where(site):
+        return f"{site[0]}:{site[1]}"
+
+    recorded = f"{row['file']}:{row['line']}"
+    if drawn:
+        same = [s for s in sites if normal(s[2]) == normal(drawn["text"])]
+        # Repeated lines are told apart by the line before, first as written
+        for key in (str.strip, normal):
+            if len(same) > 1:
+                same = [s for s in same if key(s[3]) == key(drawn["before"])] or same
+        if len(same) == 1:
+            site = same[0]
+            note = "" if where(site) == recorded else f"moved from {recorded}"
+            return site[0], site[1], note
+        if len(same) > 1:
+            raise Unplaced("ambiguous",
+                           f"drawn line found on {len(same)} lines: {', '.join(map(where, same))}")
+    if len(sites) == 1:
+        site = sites[0]
+        return site[0], site[1], f"drawn line changed, old text found once ({recorded} at the draw)"
+    if not sites:
+        searched = ", ".join(unit_files(root, row)) or "no file of the unit"
+        raise Unplaced("text gone", f"old text {row['old']!r} is in none of {searched}")
+    raise Unplaced(
+        "ambiguous", f"drawn line gone and old text {row['old']!r} on {len(sites)} lines: "
+        f"{', '.join(map(where, sites[:6]))}{' ...' if len(sites) > 6 else ''}")
+
+
+def apply_fault(work, path, number, row):
+    file = work / path
+    lines = file.read_text().split("\n")
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
-    path.write_text("\n".join(lines))
-    return None
+    file.write_text("\n".join(lines))
 
 
 # BUILD AND RUN
+def environment(args):
+    env = dict(os.environ)
+    if args.ccache:
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(args.build / "ccache"))
+    return env
+
+
 def run_test(work, test, args):
     """Build and run one test the way the Makefile's test target does.
-    Returns (verdict, detail) with verdict pass, fail or unbuilt."""
+    Returns (verdict, detail) with verdict pass, fail, timeout or unbuilt."""
     name, _, only = test.partition("/")
     test_dir = work / ("dv/tb" if name == "top" else f"dv/unit/{name}")
     if not (test_dir / "files.f").is_file():
@@ -82,7 +152,8 @@ def run_test(work, test, args):
         str(test_dir / "files.f"), "--top-module", f"tb_{name}"
     ]
     with open(out / "build.log", "w") as log:
-        if subprocess.run(build, stdout=log, stderr=subprocess.STDOUT).returncode:
+        if subprocess.run(build, stdout=log, stderr=subprocess.STDOUT,
+                          env=environment(args)).returncode:
             error = re.search(r"^%Error.*$", (out / "build.log").read_text(errors="replace"),
                               re.MULTILINE)
             return "unbuilt", f"{error.group(0) if error else 'build failed'}, {out / 'build.log'}"
@@ -115,6 +186,8 @@ def run_test(work, test, args):
         with open(log_path, "w") as log:
             code = subprocess.run(command, cwd=out, stdout=log, stderr=subprocess.STDOUT).returncode
         text = log_path.read_text(errors="replace")
+        if code == 124:
+            return "timeout", f"{run}: no result within {args.timeout} s, {log_path}"
         if code or not RESULT_LINE.search(text):
             return "fail", f"{run}: {failure(text, code)}, {log_path}"
     return "pass", f"{len(runs)} runs"
@@ -122,8 +195,8 @@ def run_test(work, test, args):
 
 def failure(text, code):
     """The first sign of failure in a run's log."""
-    if code == 124:
-        return "timeout"
+    if re.search(r"watchdog", text, re.IGNORECASE):
+        return "watchdog"
     assertion = re.search(r"Assertion failed in (\S+?):", text)
     if assertion:
         return f"assertion {assertion.group(1).split('.')[-1]}"
@@ -135,6 +208,47 @@ def failure(text, code):
 
 def clean(work):
     shutil.rmtree(work / "test" / "obj", ignore_errors=True)
+
+
+# EQUIVALENCE
+def module_of(path):
+    match = re.search(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE)
+    return match.group(1) if match else None
+
+
+def prove_equivalent(work, path, args):
+    """eqy on the module of the changed file, original against mutant, at
+    the default configuration. Returns (proved, detail)."""
+    if not shutil.which("eqy"):
+        return False, "eqy is not installed"
+    module = module_of(work / path)
+    if module is None:
+        return False, f"no module in {path}"
+    design = []
+    for side, tree in (("gold", args.root), ("gate", work)):
+        design += [
+            f"[{side}]", f"read_slang -DSYNTHESIS -F {tree / 'rtl' / 'lst.f'} --top {module}",
+            f"prep -top {module}", "memory_map", ""
+        ]
+    config = work / "eqy" / f"{module}.eqy"
+    config.parent.mkdir(parents=True, exist_ok=True)
+    config.write_text("\n".join(design + ["[strategy sat]", "use sat", "depth 10", ""]))
+    log = config.with_suffix(".log")
+    with open(log, "w") as out:
+        code = subprocess.run(
+            ["timeout", str(args.eqy_timeout), "eqy", "-f", "-j",
+             str(args.eqy_jobs), config.name],
+            cwd=config.parent,
+            stdout=out,
+            stderr=subprocess.STDOUT,
+            env=dict(os.environ, TMPDIR="/tmp")).returncode
+    text = log.read_text(errors="replace")
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        return True, f"eqy proved {module} equivalent, {log}"
+    if code == 124:
+        return False, f"eqy gave no answer within {args.eqy_timeout} s, {log}"
+    reason = re.search(r"Could not prove[^\n]*", text)
+    return False, f"eqy: {reason.group(0) if reason else f'exit {code}'}, {log}"
 
 
 # ROWS
@@ -151,12 +265,18 @@ def baseline(test, args):
     return test, verdict, detail, time.time() - start
 
 
-def mutant(row, args, base):
+def mutant(row, drawn, args, base):
     start = time.time()
     where = f"{row['file']}:{row['line']}"
-    test_verdict, test_detail = base[row["test"]]
+    try:
+        path, number, note = place(args.root, row, drawn)
+    except Unplaced as problem:
+        return row, where, problem.outcome, problem.detail, 0.0
+    where = f"{path}:{number}"
+
+    _, test_verdict, test_detail, _ = base[row["test"]].result()
     if test_verdict != "pass":
-        return row, "no baseline", f"{row['test']} fails unchanged: {test_detail}", 0.0
+        return row, where, "no baseline", f"{row['test']} fails unchanged: {test_detail}", 0.0
 
     work = args.build / row["id"]
     make_copy(args.root, work)
@@ -165,68 +285,94 @@ def mutant(row, args, base):
     base_out = baseline_dir(row["test"], args) / "test"
     if base_out.is_dir():
         shutil.copytree(base_out, work / "test", ignore=shutil.ignore_patterns("obj", "*.log"))
-
-    problem = apply_fault(work, row)
-    if problem:
-        return row, "not applied", problem, time.time() - start
+    apply_fault(work, path, number, row)
 
     verdict, detail = run_test(work, row["test"], args)
     clean(work)
     if verdict == "fail":
         outcome = "killed"
+    elif verdict == "pass" and row["waiver"]:
+        proved, proof = prove_equivalent(work, path, args)
+        outcome = "equivalent" if proved else "waived"
+        detail = proof if proved else f"{row['waiver']} ({proof})"
     elif verdict == "pass":
-        outcome = "waived" if row["waiver"] else "survived"
-        detail = row["waiver"] or detail
+        outcome = "survived"
+    elif verdict == "timeout":
+        outcome = "timed out"
     else:
         outcome = "not built"
-    return row, outcome, detail, time.time() - start
+    if note:
+        detail = f"{detail}; {note}"
+    return row, where, outcome, detail, time.time() - start
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run every row of the mutant table.")
     parser.add_argument("select", nargs="*", help="row ids or unit names to run (all by default)")
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.tsv")
+    parser.add_argument("--lines", type=Path, default=ROOT / "dv" / "mutants" / "lines.tsv")
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--build", type=Path, default=Path("build"))
     parser.add_argument("--jobs", type=int, default=2, help="rows run side by side")
     parser.add_argument("--vjobs", type=int, default=2, help="Verilator build jobs per row")
     parser.add_argument("--seed", default="1")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
+    parser.add_argument("--eqy-timeout", type=int, default=1200, help="seconds per eqy proof")
+    parser.add_argument("--eqy-jobs", type=int, default=4, help="eqy partitions run side by side")
+    parser.add_argument("--no-ccache", dest="ccache", action="store_false")
     args = parser.parse_args()
     args.root = args.root.resolve()
     args.build = (args.build / "mutants").resolve()
+    args.ccache = args.ccache and shutil.which("ccache") is not None
+    start = time.time()
 
-    rows = read_table(args.table)
-    if len({row["id"] for row in rows}) != len(rows):
+    table = read_tsv(args.table, draw.COLUMNS)
+    if len({row["id"] for row in table}) != len(table):
         sys.exit(f"mutants: {args.table} repeats an id")
+    drawn = {row["id"]: row for row in read_tsv(args.lines, LINE_COLUMNS)}
+    rows = table
     if args.select:
         rows = [row for row in rows if row["id"] in args.select or row["unit"] in args.select]
     failed = 0
-    waivers = sum(bool(row["waiver"]) for row in read_table(args.table))
+    waivers = sum(bool(row["waiver"]) for row in table)
     if waivers > MAX_WAIVERS:
         print(f"table: {waivers} waivers, at most {MAX_WAIVERS} allowed")
         failed += 1
+    for row in rows:
+        if row["id"] not in drawn:
+            print(f"{row['id']}: no drawn line in {args.lines.name}, found by its old text only")
 
-    # Every test first passes unchanged, or its rows prove nothing
+    # Every test first passes unchanged, or its rows prove nothing. Rows
+    # start as soon as their baseline is done.
     tests = sorted({row["test"] for row in rows})
     width = max([len(test) for test in tests] + [8])
+    results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = {}
-        for test, verdict, detail, seconds in pool.map(lambda t: baseline(t, args), tests):
-            base[test] = (verdict, detail)
+        base = {test: pool.submit(baseline, test, args) for test in tests}
+        pending = [pool.submit(mutant, row, drawn.get(row["id"]), args, base) for row in rows]
+        for test in tests:
+            _, verdict, detail, seconds = base[test].result()
             print(f"{'base':6}{verdict:13}{test:{width}}  {seconds:4.0f} s  {detail}", flush=True)
-
-        passed = 0
-        for row, outcome, detail, seconds in pool.map(lambda r: mutant(r, args, base), rows):
-            where = f"{row['file']}:{row['line']}"
+        for future in pending:
+            row, where, outcome, detail, seconds = future.result()
+            results.append((row, where, outcome, detail))
             print(f"{row['id']:6}{outcome:13}{row['test']:{width}}  {seconds:4.0f} s  {where}  "
                   f"{detail}",
                   flush=True)
-            if outcome in ("killed", "waived"):
-                passed += 1
-            else:
-                failed += 1
 
+    # SUMMARY
+    counts = {}
+    for _, _, outcome, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    dropped = [r for r in results if r[2] in DROPPED]
+    if dropped:
+        print("\nrows that leave the table (their line is gone or the fault does not build):")
+        for row, where, outcome, detail in dropped:
+            print(f"  {row['id']}  {outcome}: {where} {row['old']!r} -> {row['new']!r}: {detail}")
+    print("\nmutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())) +
+          f", {time.time() - start:.0f} s")
+    passed = sum(r[2] in ACCEPTED for r in results)
+    failed += sum(r[2] not in ACCEPTED + DROPPED for r in results)
     print(f"{passed} passed, {failed} failed")
     sys.exit(0 if failed == 0 and passed > 0 else 1)
 
