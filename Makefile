@@ -144,7 +144,7 @@ formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOFS)))
 	@pass=0; fail=0; \
 	for r in $^; do \
 	  while read -r verdict name detail; do \
-	    printf '%-5s %-20s %s\n' "$$verdict" "$$name" "$$detail"; \
+	    printf '%-5s %-24s %s\n' "$$verdict" "$$name" "$$detail"; \
 	    if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	  done < $$r; \
 	done; \
@@ -161,6 +161,7 @@ FORMAL_TASK = awk ' \
     if (depth == "") depth = 20; \
     if (mode == "prove" && engines ~ /^smtbmc/) bound = "unbounded (k-induction, depth " depth ")"; \
     else if (mode == "prove") bound = "unbounded"; \
+    else if (mode == "bmc") bound = "bounded, depth " depth; \
     else bound = mode ", depth " depth; \
     print engines ", " bound \
   }'
@@ -173,11 +174,11 @@ $(BUILD)/formal/%.result: FORCE
 	status=$$?; seconds=$$(( $$(date +%s) - start )); : > $@; \
 	for task in $(BUILD)/formal/$* $(BUILD)/formal/$*_*; do \
 	  [ -f $$task/config.sby ] || continue; \
-	  task_name=$${task#$(BUILD)/formal/$*}; name="$* $${task_name#_}"; \
+	  task_name=$${task#$(BUILD)/formal/$*}; name=$*$${task_name/#_/:}; \
 	  verdict=$$(awk '{ print $$1; exit }' $$task/status 2>/dev/null); \
 	  [ $$status -eq 124 ] && verdict=TIMEOUT; \
-	  case "$$verdict" in PASS) result=PASS ;; *) result=FAIL ;; esac; \
-	  echo "$$result $$name $$($(FORMAL_TASK) $$task/config.sby), $${verdict:-no status}, $$seconds s" >> $@; \
+	  if [ "$$verdict" = PASS ]; then result=PASS; note=; else result=FAIL; note=", $${verdict:-no status}"; fi; \
+	  echo "$$result $$name $$($(FORMAL_TASK) $$task/config.sby), $$seconds s$$note" >> $@; \
 	done; \
 	if [ $$status -eq 124 ]; then \
 	  echo "FAIL $* stopped after the time-out of $(FORMAL_TIMEOUT) s" >> $@; \
