@@ -107,7 +107,8 @@ $(BUILD)/test/%/results: FORCE
 	else echo "$*" > $$out/runs; fi; \
 	ok=1; \
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
-	  $(call cov_build,$*) -j $(VJOBS) -Mdir $$out/obj -o sim -F $$dir/files.f --top-module tb_$* \
+	  $(cov_build) -j $(VJOBS) -Mdir $$out/obj -o sim -F $$dir/files.f $(call cov_binds,$*) \
+	  --top-module tb_$* \
 	  > $$out/build.log 2>&1 || { ok=0; touch $$out/build.failed; \
 	  echo "$*: build failed, see $$out/build.log"; }; \
 	if [ $$ok = 1 ] && [ -x $$dir/prep ]; then \

@@ -12,7 +12,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # generated main, so exit is wrapped to write it first
 COV_FLAGS = --coverage-line --coverage-user $(CURDIR)/dv/cover/lst_cov_exit.cpp \
   -LDFLAGS -Wl,--wrap=exit
-cov_build = $(if $(COVER),$(COV_FLAGS) $(if $(filter top,$1),dv/cover/lst_cover.sv))
+cov_build = $(if $(COVER),$(COV_FLAGS))
+cov_binds = $(if $(COVER),$(if $(filter top,$1),dv/cover/lst_cover.sv))
 cov_run   = $(if $(COVER),+verilator+coverage+file+dat/$1.dat)
 
 .PHONY: coverage
