@@ -299,8 +299,11 @@ def mutant(row, drawn, args, base):
         outcome = "survived"
     elif verdict == "timeout":
         outcome = "timed out"
-    else:
+    elif Path(path).name in detail:
         outcome = "not built"
+    else:
+        # A build that fails away from the changed file says nothing about the row
+        outcome = "build error"
     if note:
         detail = f"{detail}; {note}"
     return row, where, outcome, detail, time.time() - start
