@@ -44,6 +44,17 @@ def cover_names(path):
         return re.findall(r"^\s*(c_\w+)\s*:", source.read(), re.MULTILINE)
 
 
+# A module of continuous assignments and instances has no line points
+def has_process(path, excluded):
+    with open(path) as source:
+        for number, text in enumerate(source, 1):
+            if any(first <= number <= last for first, last in excluded):
+                continue
+            if re.search(r"\b(always\w*|initial|final)\b", text.split("//")[0]):
+                return True
+    return False
+
+
 def has_module(path):
     with open(path) as source:
         return re.search(r"^\s*module\b", source.read(), re.MULTILINE) is not None
@@ -196,7 +207,7 @@ def main():
         module = os.path.splitext(os.path.basename(name))[0]
         print(f"{module:<18} {percent(counts[0], counts[1]):<22} "
               f"{percent(counts[2], counts[3]):<22}")
-        if not lines[name]:
+        if not lines[name] and has_process(name, excluded[name]):
             problems.append(f"no line coverage data for {name}")
     print(f"{'total':<18} {percent(totals[0], totals[1]):<22} {percent(totals[2], totals[3]):<22}")
 
