@@ -31,5 +31,8 @@ back/lst_dedup_buffer.sv
 back/lst_dedup_survive.sv
 back/lst_dedup.sv
 back/lst_egress.sv
+csr/lst_csr_pkg.sv
+csr/lst_csr_tables.sv
+csr/lst_csr_counters.sv
 csr/lst_csr.sv
 lst_top.sv
