@@ -80,6 +80,9 @@ elab:
 # collect coverage (see dv/cover/coverage.mk).
 TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS)))
 
+# Runs whose budget and target figures the summary prints
+FIGURE_RUNS := top/sample_2000 top/sample_2000_spread top_minimal/sample_200 top_minimal/curved_10
+
 test: $(TEST_RESULTS)
 	@pass=0; fail=0; known=0; \
 	for r in $^; do \
@@ -94,6 +97,11 @@ test: $(TEST_RESULTS)
 	      fail=$$((fail + 1)); echo "FAIL  $$name $$log"; \
 	    fi; \
 	  done < $$r; \
+	done; \
+	for run in $(FIGURE_RUNS); do \
+	  log=$(BUILD)/test/$$run.log; [ -f $$log ] || continue; \
+	  grep -E '^(PERF |efficiency |tracks [0-9]|fits within|events cut)' $$log \
+	    | sed "s|^|$$run: |"; \
 	done; \
 	[ $$known -eq 0 ] || echo "$$known failed as known issues, each listed in dv/known_issues.txt"; \
 	echo "$$pass passed, $$((fail - known)) failed"; \
