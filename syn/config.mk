@@ -21,6 +21,14 @@ export PLATFORM = asap7
 ifeq ($(LST_UNIT),top)
 export DESIGN_NAME   = lst_top
 export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(LST_FILES))
+
+# The top keeps one level of hierarchy per unit for the per-unit report.
+# SYNTH_MINIMUM_KEEP_SIZE is set past any unit so that only these are kept.
+export LST_SYNTH_UNITS         = ingest store evseq engine align coinc pse expand project \
+                                 fit dedup egress csr
+export SYNTH_CANONICALIZE_TCL  = $(LST_SYN)/keep_units.tcl
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 else
 export DESIGN_NAME   = lst_$(LST_UNIT)_layout
 export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(LST_COMMON) $(LST_UNIT_FILES_$(LST_UNIT))) \
