@@ -197,7 +197,8 @@ module lst_fit
     // PIPELINE REGISTERS
     logic      [   LAST:1] valid;
     logic      [   LAST:1] tsel;
-    slot_t                 slot        [1:LAST];
+    // Packed, so that synthesis keeps it as flops and not as one wide memory
+    slot_t     [   LAST:1] slot;
     lst_cand_t             cand        [0:LAST];
     logic      [SET_W-1:0] set1;
     logic      [SET_W-1:0] set2;
