@@ -24,7 +24,8 @@ module lst_coinc
   localparam int unsigned WIDTH = CFG.window_size;
   localparam int unsigned ENTRY_COUNT = CFG.road_count / 2;
   localparam int unsigned SLICE_W = 4;
-  localparam int unsigned PAD_W = 2 ** POS_W + SLICE_W - 1;  // every first position plus a slice
+  localparam int unsigned SHIFT_W = $clog2(WIDTH);  // first-position bits that move the slice
+  localparam int unsigned PAD_W = 2 ** SHIFT_W + SLICE_W - 1;
 
   if (ENTRY_COUNT > ENTRIES || WIDTH > 2 ** POS_W) begin : g_bad_size
     $error("lst_coinc: road count or window size too large for the map");
@@ -53,15 +54,17 @@ module lst_coinc
   // ROADS
   // Each road and layer reads its four positions through one 4-bit slice
   // select. It is built as a logarithmic shifter, largest step first, so
-  // that each level only keeps the bits the next levels still need.
+  // that each level only keeps the bits the next levels still need. A first
+  // position at or past the window width reads nothing, so the bits of first
+  // above the window gate the result instead of adding shifter levels.
   function automatic logic hit_any(input logic [PAD_W-1:0] window, input logic [POS_W-1:0] first,
                                    input logic [SLICE_W-1:0] mask);
     logic [PAD_W-1:0] slice;
     slice = window;
-    for (int level = POS_W - 1; level >= 0; level--) begin
+    for (int level = int'(SHIFT_W) - 1; level >= 0; level--) begin
       if (first[level]) slice = slice >> (2 ** level);
     end
-    return |(slice[SLICE_W-1:0] & mask);
+    return |(slice[SLICE_W-1:0] & mask) && ((first >> SHIFT_W) == '0);
   endfunction
 
   logic [CFG.road_count-1:0] roads_d;
