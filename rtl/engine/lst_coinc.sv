@@ -64,7 +64,7 @@ module lst_coinc
     for (int level = int'(SHIFT_W) - 1; level >= 0; level--) begin
       if (first[level]) slice = slice >> (2 ** level);
     end
-    return |(slice[SLICE_W-1:0] & mask) && ((first >> SHIFT_W) == '0);
+    return |(slice[SLICE_W-1:0] & mask) && (int'(first) < int'(WIDTH));
   endfunction
 
   logic [CFG.road_count-1:0] roads_d;
