@@ -4,7 +4,8 @@ Design review
 The plan of the block was reviewed before design work by readers who had no
 part in it and got only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second review of the
-plan found six more cases. The table keeps each fault that held, with its
+plan found six more cases. When the engines got encoder lanes, the revised
+plan was reviewed again in the same way and its five cases are R10 to R14. The table keeps each fault that held, with its
 fix and the test or run that covers it. The "Covered by" column names the
 make target and test. Where that test is not yet in the suite, the entry says
 so and the known-issues list in the README carries it.
@@ -25,10 +26,10 @@ so and the known-issues list in the README carries it.
      - The sample's map starts at 2 GeV/c (about one fake road per seed hit).
        Layers 4 to 6 use 4 mm bins so that layer 3 sets the sector. Expand
        reads only occupied bins and pairs adjacent ones into one read. The
-       vector FIFO is sized from the budget.
-     - ``make test``, top/sample_2000 (period, truncation, loop rate). It
-       still fails: 45 of 2,000 events are cut and the loop rate is under
-       target.
+       map still fires about 2.4 roads per seed hit on engine A, so the
+       engines got encoder lanes (R10).
+     - ``make test``, top/sample_2000 (period, truncation, loop rate, bank
+       busy fractions). With four lanes no event is cut.
    * - R2. Dedup emits one track per cycle, but a 64-bit buffer takes one of
        the three track words per cycle, so a 20-track event loses about 13
        tracks.
@@ -39,10 +40,10 @@ so and the known-issues list in the README carries it.
    * - R3. A full event k, an empty k+1 and a light k+2 at the event period
        overrun the two dedup buffers and mix k+2's candidates into k+1.
      - high
-     - Processing of k starts only after dedup has finished emitting k-2.
-     - The start condition is checked against the model of the sequencer
-       unit test (``make test``, evseq). The directed sequence of a full, an
-       empty and a light event is not yet a test.
+     - Dedup holds three event buffers, and processing of k starts only
+       after dedup has finished emitting k-3.
+     - ``make test``: top/full_empty_light (a full, an empty and a light
+       event at the period, three times), sequencer unit test.
    * - R4. A repeated or old header selects the buffer that the engines are
        reading, clears its bitmap and writes its SRAMs during reads.
      - high
@@ -66,11 +67,11 @@ so and the known-issues list in the README carries it.
        can hold layer 1 while B's expand holds layer 4, each waiting on the
        other's projection. Nothing moves until a later header cuts the event.
      - high
-     - Each bank serves one hit per cycle, alternating between readers that
-       can take a hit. A reader that cannot take one loses its turn.
-     - ``make test``: store unit test with a stalled reader. The minimal
-       build with a dense bin in both engines' windows is not yet run at the
-       top level.
+     - Each bank serves one hit per cycle, round-robin between the readers
+       that can take a hit. A reader that cannot take one loses its turn.
+     - ``make test``: store unit test with stalled readers, top/dense_cross
+       and top_minimal/dense_cross (dense bins read by one engine's expand
+       and the other's projection at once).
    * - R7. A 7-bit count wraps at 128 hits in one bin, which then reads back
        empty.
      - medium
@@ -139,3 +140,50 @@ so and the known-issues list in the README carries it.
        with their headers and trailers.
      - ``make test``: egress unit test (216-cycle stall after a 128-track
        event), top/all_roads_stall.
+   * - R10. A road with two X hits in one parity bank and one Y hit needs
+       two bank cycles, and every bank cycle given to the other engine's
+       projection is lost. With expand no faster than the encoder, a road
+       FIFO never wins these stalls back, so about 20 of them cut the
+       242-road event.
+     - high
+     - Each engine has four encoder lanes, each with its own expand, so the
+       engine's road rate is well above one per cycle. The roads of a seed
+       hit share their bin reads.
+     - ``make test``: top/sample_2000 and top/sample_2000_spread (no cut,
+       bank busy fractions printed), expand unit test (road and triplet
+       rates, each bin read once per seed hit).
+   * - R11. Releasing an engine's buffer at its last read would let event
+       k+1 start and switch the engine's tables under k's tail. A commit
+       bound to k+1 that raises the minimum hit count would drop k's last
+       candidate.
+     - high
+     - An engine starts k+1 only after it has sent k's end marker, so it
+       never holds two events or two table versions.
+     - ``make test``: top/table_tail and top/table_tail_commits (commits
+       bound to the event after a heavy one, checked against the model).
+   * - R12. Measuring the loop rate in front of a deep FIFO made the 0.95
+       target impossible to miss. The encoder halts the loop once per extra
+       road, so at 2.4 roads per seed hit one encoder runs at 0.41 whatever
+       the FIFO holds. This would have eased a requirement.
+     - high
+     - The loop rate counts seed hits taken by the encoder lanes, halts and
+       stalls included. There is no FIFO in front of the lanes.
+     - ``make test``: loop rates of top/sample_2000, engine unit test (loop
+       time checked against the dispatch handshake).
+   * - R13. A budget of "roads plus 40 cycles" fails on correct hardware.
+       All 128 roads on the 48th seed hit need about 211 cycles, and a
+       light engine needs more than its roads plus 40.
+     - medium
+     - The budget is the event window itself, checked on the sample in
+       both arrival cases. The completion proof states its bound from the
+       seed count, the road count and the lane count.
+     - ``make test``: top/all_roads. ``make formal``: complete.
+   * - R14. A condition on how links deliver an event, set beside the
+       period target, would have eased it. A link may spread an event over
+       the whole period, and the deadline is the earliest header of k+2 on
+       any layer.
+     - medium
+     - The sample runs both as generated and with every link spreading its
+       events over the whole period, with skew between layers. Neither may
+       cut an event.
+     - ``make test``: top/sample_2000_spread.

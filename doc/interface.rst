@@ -217,7 +217,7 @@ were accepted. Event k starts when all of these hold:
 * it is the oldest event not yet started,
 * it is filled,
 * both engines have finished event k-1,
-* the output stage has finished emitting event k-2.
+* the output stage has finished emitting event k-3.
 
 An event that any layer closed as malformed is not processed. It starts in
 its turn, produces no tracks, and goes out as a header and a trailer with the
@@ -237,8 +237,27 @@ The buffer of an event is never filled and read at the same time.
 Seeding
 -------
 
-Each engine loops over the hits of its seed layer in id order, one seed hit
-per cycle. The index of a seed hit in this loop (its id) is its seed index.
+Each engine loops over the hits of its seed layer in id order, at most one
+seed hit per cycle. The index of a seed hit in this loop (its id) is its
+seed index.
+
+Each engine has N encoder lanes (``lanes`` in the configuration, 4 in both
+shipped builds). After coincidence, a seed hit with no road is counted and
+goes no further. Any other seed hit goes with its road vector to the
+lowest-numbered lane whose input register is empty, and the loop stalls
+while every input register is full. A lane handles all roads of its seed
+hit, so that seed hit's triplets keep the order given under Triplets. The
+lanes' triplets enter projection one per cycle, round-robin over the lanes
+that have one ready. Candidates of different seed hits can therefore
+interleave and leave an engine out of seed order.
+
+The loop time of an event (``EV_LOOP_A``, ``EV_LOOP_B``) counts the cycles
+from the one in which the first seed hit is taken by a lane or dropped for
+having no road to the one in which the last seed hit is, both included. The
+first seed hit never waits, so this is the time from the first seed-list
+read less the loop's fixed latency of 5 cycles. Encoder halts and stalls for
+a free lane lengthen it. The loop rate is the number of seed hits divided by
+the loop time.
 
 Alignment
 ~~~~~~~~~
@@ -277,6 +296,15 @@ lie inside 0 to 511 and are occupied, in ascending bin order. The Y bins are
 found in the same way. Every X hit (by ascending bin, newest first within a
 bin) is combined with every Y hit (in the same order) and the seed hit to
 form a triplet. The X loop is the outer loop. Nothing is capped.
+
+A lane keeps the hits it has read for its current seed hit. For each road
+it reads only the occupied bins that no earlier road of the same seed hit
+has read, and pairs adjacent ones into one K/K-1 read, so every occupied bin
+named by a seed hit's roads is read once per seed hit. This does not change
+the triplets or their order. With no store stall, a lane takes one road per
+cycle when each road has one X hit and one Y hit, and forms up to two
+triplets per cycle (one X hit with two consecutive Y hits). It holds its
+store responses back while its 128-hit buffer is full.
 
 Each triplet carries
 
@@ -331,8 +359,8 @@ The candidate has 3 hits plus one per projection layer with a hit. A
 candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
 dropped and counted. Its mask has a bit per layer with a hit.
 
-Candidates leave each engine in seed order, then road order, then triplet
-order.
+Within a seed hit, candidates leave the engine in road order, then triplet
+order. Seed hits of different lanes interleave (see Seeding).
 
 Fit
 ---
@@ -368,13 +396,14 @@ candidate is dropped here.
 Duplicate removal
 -----------------
 
-The candidates of an event are kept in a buffer of 128 entries. When a
-candidate finds the buffer full, it is dropped, the event is flagged, and the
-prefix of its engine ends at its seed index (see Truncation).
+The candidates of an event are kept in a buffer of 128 entries, and three
+events can be held at once. When a candidate finds the buffer full, it is
+dropped, the event is flagged, and the prefix of its engine ends at its seed
+index if that is lower (see Truncation).
 
-Output order is engine A then engine B, each in the order the engine
-produced them. Candidates beyond their engine's prefix are removed first.
-Two candidates share a hit when they have a hit on the same layer with the
+Output order is engine A then engine B, each by seed index, and within a
+seed hit in arrival order. Candidates beyond their engine's prefix are
+removed first. Two candidates share a hit when they have a hit on the same layer with the
 same id. With the duplicate threshold N (1 to 6), survival is decided in
 rank order. A candidate ranks before another when its chi-square is lower,
 or equal and it comes earlier in output order. Taking candidates in rank
@@ -383,6 +412,12 @@ least N hits with it, and kept otherwise. Only kept candidates discard
 others. The kept candidates are output in output order. A threshold of 0 or
 7 removes nothing. In a build without duplicate removal nothing is removed
 and the output order is the same.
+
+The header of an event leaves 4 cycles after the later of its two end
+markers, or 2 cycles after the previous trailer if that is later. The
+trailer leaves 2n + 5 cycles after the header with n candidates stored (n + 3
+without duplicate removal), so an event at the candidate cap takes 261
+cycles.
 
 Output words
 ------------
@@ -510,7 +545,13 @@ Every loss inside the block leaves an output that the trailer describes.
 * A cut during processing sets each prefix to the number of seed hits whose
   work had completely left the engine in the cycle of the cut.
 * A candidate that finds the candidate buffer full lowers its engine's
-  prefix to its seed index, so the rest of its seed hit is removed too.
+  prefix to its seed index if that is lower, so the rest of its seed hit is
+  removed too.
+  Because candidates reach the buffer out of seed order, which candidate
+  finds it full depends on timing. The flag and the count of 128 entered
+  are exact, and each engine's prefix is at most the one that arrival in
+  seed order would give. The trailer gives the prefixes, and the tracks are
+  exactly those of the seed hits below them.
 * The output buffer has 384 rows. A header, a trailer and each track take
   one row, from the cycle it enters the buffer until its last word has been
   transferred. When a header arrives, a row for it and one for its trailer
@@ -670,7 +711,7 @@ dropped. Totals saturate at 0xFFFFFFFF.
      - seed hits looped
    * - 0x0120, 0x0124
      - EV_HALTS_A, EV_HALTS_B
-     - encoder halt cycles
+     - encoder halt cycles, summed over the lanes
    * - 0x0128, 0x012C
      - EV_NOROAD_A, EV_NOROAD_B
      - seed hits with no road
@@ -689,8 +730,7 @@ dropped. Totals saturate at 0xFFFFFFFF.
      - bits 7:0 engine A, 15:8 engine B
    * - 0x0140, 0x0144
      - EV_LOOP_A, EV_LOOP_B
-     - cycles from the first seed-list read to the cycle the last seed hit
-       left the coincidence stage
+     - loop time (see Seeding)
    * - 0x0180
      - TOT_EVENTS
      - events output or dropped

@@ -32,6 +32,9 @@ module lst_store_check
 
   typedef logic [BW-1:0] bin_index_t;
 
+  logic [READERS-1:0] reader_ok;
+  logic               ok;  // every property, for proofs that assume this check
+
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     lst_rdreq_t [DEPTH-1:0] queue_q;  // accepted requests without their last hit
     logic       [   QW-1:0] count_q;
@@ -123,12 +126,20 @@ module lst_store_check
     assign outstanding[r] = count_q;
 
     // PROPERTIES
+    logic response_ok;
+    logic room_ok;
+
+    assign response_ok = !rd_rsp_valid[r] || ((count_q != '0) && expect_found
+        && (rd_rsp[r].hit == expect_hit) && (rd_rsp[r].last == expect_last));
+    assign room_ok = !req_take || (count_q < QW'(DEPTH)) || pop;
+    assign reader_ok[r] = response_ok && room_ok;
+
     p_response :
-    assert property (@(posedge clk)
-      !rst_n || !rd_rsp_valid[r] || ((count_q != '0) && expect_found
-        && (rd_rsp[r].hit == expect_hit) && (rd_rsp[r].last == expect_last)));
+    assert property (@(posedge clk) !rst_n || response_ok);
     p_queue_room :
-    assert property (@(posedge clk) !rst_n || !req_take || (count_q < QW'(DEPTH)) || pop);
+    assert property (@(posedge clk) !rst_n || room_ok);
   end
+
+  assign ok = &reader_ok;
 
 endmodule

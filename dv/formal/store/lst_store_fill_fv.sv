@@ -1,20 +1,22 @@
 // Formal harness of the store's buffer contents at the formal sizes.
 module lst_store_fill_fv
   import lst_pkg::*;
-(
-    input logic             clk,
-    input logic             fill_valid,
-    input lst_fill_t        fill,
-    input logic             clear_valid,
-    input logic             clear_buf,
-    input logic             proc_valid,
-    input logic             proc_buf,
-    input logic             rd_flush,
-    input logic       [1:0] rd_req_valid,
-    input lst_rdreq_t [1:0] rd_req,
-    input logic       [1:0] rd_rsp_ready,
-    input logic             seed_rd_en,
-    input hit_id_t          seed_rd_idx
+#(
+    parameter int unsigned READERS = 5
+) (
+    input logic                     clk,
+    input logic                     fill_valid,
+    input lst_fill_t                fill,
+    input logic                     clear_valid,
+    input logic                     clear_buf,
+    input logic                     proc_valid,
+    input logic                     proc_buf,
+    input logic                     rd_flush,
+    input logic       [READERS-1:0] rd_req_valid,
+    input lst_rdreq_t [READERS-1:0] rd_req,
+    input logic       [READERS-1:0] rd_rsp_ready,
+    input logic                     seed_rd_en,
+    input hit_id_t                  seed_rd_idx
 );
 
   localparam lst_cfg_t CFG = CFG_FORMAL;
@@ -22,22 +24,23 @@ module lst_store_fill_fv
   localparam int unsigned HITS = CFG.hit_count;
   localparam int unsigned IW = $clog2(HITS);
 
-  logic                                             init_q = 1'b1;
-  logic                                             rst_n;
-  logic       [ BINS-1:0]                           bitmap;
-  cnt_t                                             count;
-  logic       [      1:0]                           rd_req_ready;
-  logic       [      1:0]                           rd_rsp_valid;
-  lst_rdrsp_t [      1:0]                           rd_rsp;
-  lst_hit_t                                         seed_rd_hit;
+  logic                                               init_q = 1'b1;
+  logic                                               rst_n;
+  logic       [   BINS-1:0]                           bitmap;
+  cnt_t                                               count;
+  logic       [READERS-1:0]                           rd_req_ready;
+  logic       [READERS-1:0]                           rd_rsp_valid;
+  lst_rdrsp_t [READERS-1:0]                           rd_rsp;
+  lst_hit_t                                           seed_rd_hit;
 
-  logic       [      1:0][HITS-1:0][    63:0]       seed_state;
-  logic       [      1:0][     1:0][HITS-1:0][63:0] word_state;
-  logic       [      1:0][BINS-1:0][  IW-1:0]       head_state;
-  logic       [      1:0][BINS-1:0][  IW-1:0]       remain_state;
+  logic       [        1:0][HITS-1:0][    63:0]       seed_state;
+  logic       [        1:0][     1:0][HITS-1:0][63:0] word_state;
+  logic       [        1:0][BINS-1:0][  IW-1:0]       head_state;
+  logic       [        1:0][BINS-1:0][  IW-1:0]       remain_state;
 
-  cnt_t       [      1:0]                           filled;
-  logic       [CNT_W-1:0]                           fill_index;
+  cnt_t       [        1:0]                           filled;
+  lst_hit_t   [        1:0][HITS-1:0]                 hits;
+  logic       [  CNT_W-1:0]                           fill_index;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -47,7 +50,8 @@ module lst_store_fill_fv
 
   lst_store #(
       .CFG      (CFG),
-      .SEED_LIST(1'b1)
+      .SEED_LIST(1'b1),
+      .READERS  (READERS)
   ) u_store (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -84,23 +88,33 @@ module lst_store_fill_fv
     end
   end
 
+  lst_store_shadow #(
+      .CFG(CFG)
+  ) u_shadow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_valid (fill_valid),
+      .fill       (fill),
+      .clear_valid(clear_valid),
+      .clear_buf  (clear_buf),
+      .filled     (filled),
+      .hits       (hits)
+  );
+
   lst_store_shape_check #(
       .CFG      (CFG),
       .SEED_LIST(1'b1)
   ) u_shape (
       .clk         (clk),
       .rst_n       (rst_n),
-      .fill_valid  (fill_valid),
-      .fill        (fill),
-      .clear_valid (clear_valid),
-      .clear_buf   (clear_buf),
+      .filled      (filled),
+      .hits        (hits),
       .bitmap_state(u_store.bitmap_q),
       .hits_state  (u_store.hits_q),
       .head_state  (head_state),
       .remain_state(remain_state),
       .word_state  (word_state),
-      .seed_state  (seed_state),
-      .filled      (filled)
+      .seed_state  (seed_state)
   );
 
   // ENVIRONMENT

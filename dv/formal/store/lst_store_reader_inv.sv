@@ -349,6 +349,16 @@ module lst_store_reader_inv
   end
 
   // PROPERTIES
+  // base_ok and bank_ok gather the properties for proofs split by bank
+  logic       base_ok;
+  logic [1:0] bank_ok;
+
+  assign base_ok = count_ok && progress_ok && (&req_ok) && (&seg_ok) && (&queue_ok);
+  assign bank_ok[0] = room_ok[0] && read_ok[0] && cursor_ok[0] && tail_ok[0] && (&data_ok[0])
+      && (&chain_ok[0]);
+  assign bank_ok[1] = room_ok[1] && read_ok[1] && cursor_ok[1] && tail_ok[1] && (&data_ok[1])
+      && (&chain_ok[1]);
+
   p_counts :
   assert property (@(posedge clk) !rst_n || count_ok);
   p_progress :

@@ -46,14 +46,24 @@ module lst_store_shadow
   assign hits   = hits_q;
 
   // PROPERTIES
+  logic [1:0]           filled_ok;
+  logic [1:0][HITS-1:0] hit_ok;
+  logic                 ok;  // every property, for proofs that assume this module
+
+  assign ok = (&filled_ok) && (&hit_ok);
+
   for (genvar b = 0; b < 2; b++) begin : g_buf
+    assign filled_ok[b] = filled_q[b] <= CNT_W'(HITS);
+
     p_filled :
-    assert property (@(posedge clk) !rst_n || (filled_q[b] <= CNT_W'(HITS)));
+    assert property (@(posedge clk) !rst_n || filled_ok[b]);
+
     for (genvar i = 0; i < HITS; i++) begin : g_hit
+      assign hit_ok[b][i] = (CNT_W'(i) >= filled_q[b])
+          || ((32'(hits_q[b][i].id) == i) && (32'(hits_q[b][i].bin) < BINS));
+
       p_hit :
-      assert property (@(posedge clk)
-        !rst_n || (CNT_W'(i) >= filled_q[b])
-        || ((32'(hits_q[b][i].id) == i) && (32'(hits_q[b][i].bin) < BINS)));
+      assert property (@(posedge clk) !rst_n || hit_ok[b][i]);
     end
   end
 

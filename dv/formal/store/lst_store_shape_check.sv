@@ -7,7 +7,8 @@ module lst_store_shape_check
     localparam int unsigned BINS      = CFG.bin_count,
     localparam int unsigned HITS      = CFG.hit_count,
     localparam int unsigned BW        = $clog2(BINS),
-    localparam int unsigned IW        = $clog2(HITS)
+    localparam int unsigned IW        = $clog2(HITS),
+    localparam int unsigned HIT_W     = $bits(lst_hit_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,10 +40,19 @@ module lst_store_shape_check
   end
 
   // PROPERTIES
+  // ok gathers every property, for proofs that assume this check
+  logic [1:0]                count_ok;
+  logic [1:0][BINS-1:0][2:0] bin_ok;  // bitmap, head, count-1
+  logic [1:0][HITS-1:0][1:0] word_ok;  // hit word, seed list word
+  logic                      ok;
+
+  assign ok = (&count_ok) && (&bin_ok) && (&word_ok);
+
   for (genvar b = 0; b < 2; b++) begin : g_buf
+    assign count_ok[b] = (shadow_n[b] <= CNT_W'(HITS)) && (hits_state[b] == shadow_n[b]);
+
     p_count :
-    assert property (@(posedge clk)
-      !rst_n || ((shadow_n[b] <= CNT_W'(HITS)) && (hits_state[b] == shadow_n[b])));
+    assert property (@(posedge clk) !rst_n || count_ok[b]);
 
     // Bitmap, head and count-1 of every bin
     for (genvar k = 0; k < BINS; k++) begin : g_bin
@@ -63,13 +73,16 @@ module lst_store_shape_check
         end
       end
 
+      assign bin_ok[b][k][0] = bitmap_state[b][k] == occupied;
+      assign bin_ok[b][k][1] = !occupied || (head_state[b][k] == newest);
+      assign bin_ok[b][k][2] = !occupied || (CNT_W'(remain_state[b][k]) == in_bin - 1'b1);
+
       p_bitmap :
-      assert property (@(posedge clk) !rst_n || (bitmap_state[b][k] == occupied));
+      assert property (@(posedge clk) !rst_n || bin_ok[b][k][0]);
       p_head :
-      assert property (@(posedge clk) !rst_n || !occupied || (head_state[b][k] == newest));
+      assert property (@(posedge clk) !rst_n || bin_ok[b][k][1]);
       p_remain :
-      assert property (@(posedge clk)
-        !rst_n || !occupied || (CNT_W'(remain_state[b][k]) == in_bin - 1'b1));
+      assert property (@(posedge clk) !rst_n || bin_ok[b][k][2]);
     end
 
     // Hit word and next pointer of every stored id
@@ -90,21 +103,17 @@ module lst_store_shape_check
       end
 
       assign word = word_state[b][shadow_bin[b][i][0]][i];
+      assign word_ok[b][i][0] = (CNT_W'(i) >= shadow_n[b])
+          || ((word[HIT_W-1:0] == shadow_hit[b][i]) && (!older || (word[HIT_W+:IW] == older_id)));
+      assign word_ok[b][i][1] = !SEED_LIST || (CNT_W'(i) >= shadow_n[b])
+          || (seed_state[b][i][HIT_W-1:0] == shadow_hit[b][i]);
 
       p_word :
-      assert property (@(posedge clk) !rst_n || (CNT_W'(i) >= shadow_n[b]) || ((word[$bits(
-          lst_hit_t
-      )-1:0] == shadow_hit[b][i]) && (!older || (word[$bits(
-          lst_hit_t
-      )+:IW] == older_id))));
+      assert property (@(posedge clk) !rst_n || word_ok[b][i][0]);
 
       if (SEED_LIST) begin : g_seed
         p_seed :
-        assert property (@(posedge clk)
-          !rst_n || (CNT_W'(i) >= shadow_n[b])
-          || (seed_state[b][i][$bits(
-            lst_hit_t
-        )-1:0] == shadow_hit[b][i]));
+        assert property (@(posedge clk) !rst_n || word_ok[b][i][1]);
       end
     end
   end

@@ -14,10 +14,10 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
                                          |  bitmaps, bin reads, seed lists
                         lst_evseq -------+  (buffer ownership, start, cut, commit)
                                          v
-        engine A / B:  seed list -> lst_align -> lst_coinc -> [vector FIFO] -> lst_pse
-                       -> [road FIFO] -> lst_expand -> [seed FIFO] -> lst_project
+ engine A / B:  seed list -> lst_align -> lst_coinc -> dispatch to 4 lanes:
+                4 x (lst_pse -> [road FIFO] -> lst_expand) -> merge -> [seed FIFO] -> lst_project
                                          |
-                       round-robin --> lst_fit --> lst_dedup --> lst_egress --> track AXIS
+                round-robin --> lst_fit --> lst_dedup --> lst_egress --> track AXIS
  APB4 --> lst_csr (registers, shadow tables, counters) --> every unit
 ```
 
@@ -29,10 +29,12 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
   parity and shared by both engines one hit at a time.
 - Two seeding engines (A on layers 1 to 3, B on layers 4 to 6) with
   logarithmic-shifter alignment, a programmable OR-AND road map of 64 entries
-  for both charges, a halting priority sequence encoder, triplet forming with
-  an R-z filter, seed parameters and projection.
+  for both charges, and four encoder lanes, each a halting priority sequence
+  encoder with its own triplet forming (bin reads shared by the roads of a
+  seed hit), R-z filter and seed parameters, ahead of one projection stage.
 - A pipelined linearized fit with 64 coefficient sets in two banks, a
-  chi-square cut, duplicate removal and an output buffer of 384 tracks.
+  chi-square cut, duplicate removal over three event buffers that restores
+  seed order, and an output buffer of 384 tracks.
 - Shadow tables that switch per event with an in-band table version.
 - Builds: the default (fitter, R-z filter and duplicate removal) and the
   minimal (none of the three), chosen by one configuration struct.
@@ -46,55 +48,83 @@ register header is `sw/lst_regs.h`.
 The test command, which `.ci/run` calls, is:
 
 ```
-make lint elab test
+make -k -j "$(nproc)" lint elab test coverage formal mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on the default and minimal builds,
   with the waivers in `rtl/lint.vlt`.
 - `make elab`: Yosys with `read_slang` checks the whole design for latches,
-  combinational loops, undriven and multiply driven nets.
-- `make test`: the unit testbenches under `dv/unit`, then the top-level runs
-  under `dv/tb`. Each top-level case is generated at test time by the
-  reference model in `dv/model` from a description in `dv/tests/cases`, and
-  the model checks the observed words and counters after the run. Tests
-  listed in `dv/known_issues.txt` still run and print their result but do not
-  fail the target.
+  combinational loops, undriven and multiply driven nets. It needs about
+  11 GB of memory.
+- `make test`: the unit testbenches under `dv/unit` (the engine on ten
+  seeds), then the top-level runs under `dv/tb` on the default build and
+  under `dv/tb/minimal` on the minimal build. Each top-level case is
+  generated at test time by the reference model in `dv/model` from a
+  description in `dv/tests/cases`, and the model checks the observed words
+  and counters after the run. The summary prints the budget and target
+  figures of the sample runs. Tests listed in `dv/known_issues.txt` still run
+  and print their result but do not fail the target.
+- `make coverage`: line and branch coverage over every test, collected from
+  the same builds and runs as `make test`, with the cover points of
+  `dv/cover/lst_cover.sv`. It fails under 90% or on a missed cover point.
+- `make formal`: the SymbiYosys proofs under `dv/formal`, each stopped and
+  failed after 20 minutes.
+- `make mutants`: the one-line faults of `dv/mutants/table.tsv`, each run
+  against its test on a copy of the tree.
+- `make summary` prints the verdict of each of these targets.
 
 Outside CI:
 
-- `make formal`: the SymbiYosys proofs under `dv/formal`.
-- `make coverage`: line and branch coverage over every test, with the cover
-  points of `dv/cover/lst_cover.sv`.
-- `make mutants`: the one-line faults of `dv/mutants/table.tsv`, each run
-  against its test on a copy of the tree.
 - `make pnr`: lst_align, lst_coinc, lst_pse, lst_expand, lst_project and
   lst_store, one unit at a time through the OpenROAD flow on ASAP7 at 256
   bins and 64 roads (`CFG_LAYOUT`), because a whole engine is well past
-  40,000 cells. `make synth` synthesizes the full-size `lst_top`. Both use
-  `syn/`.
+  40,000 cells.
+- `make synth` synthesizes the full-size `lst_top` and reports cells, area
+  and worst setup slack per unit. Both use `syn/`.
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible,
-Python 3 with NumPy, and the OpenROAD flow scripts for `syn/`.
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible,
+Python 3 with NumPy, ccache, and the OpenROAD flow scripts for `syn/`.
 
 ## Results
 
 Each figure names the target that measured it. Targets are those of the
-requirements.
+requirements. The sample runs are top/sample_2000 (2,000 events at 48 hits
+per layer and 20 tracks, links delivering each event within about 130
+cycles of its header) and top/sample_2000_spread (the same events, every
+link spreading each event over the whole 216-cycle period, with skew
+between layers).
 
-| Figure | Target | Measured | Where |
+| Figure | Target | sample_2000 | sample_2000_spread | Where |
+|---|---|---|---|---|
+| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 99.997% (36,860 of 36,861) | 99.997% | `make test` |
+| Fake rate | printed | 0.0001 | 0.0001 | `make test` |
+| Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | 100% | `make test` |
+| Events cut | none | 0 | 1 | `make test` |
+| Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 | `make test` |
+| Start to release, mean / max, engine A | | 134.9 / 221 cycles | 134.9 / 217 cycles | `make test` |
+| Start to release, mean / max, engine B | | 136.3 / 217 cycles | 136.3 / 218 cycles | `make test` |
+| Fill to start, mean / max | | 2.0 / 4 cycles | 2.0 / 5 cycles | `make test` |
+| Bank busy fraction, layers 1 to 6 (even / odd bins) | | 0.56/0.57, 0.49/0.49, 0.13/0.13, 0.35/0.35, 0.30/0.31, 0.12/0.12 | same | `make test` |
+
+The minimal build (no fitter, R-z filter or duplicate removal) on the first
+200 events of the sample (top_minimal/sample_200) reaches a loop rate of
+0.989 / 1.000, but without the R-z filter every triplet goes through
+projection at one per cycle. Start to release is 216.6 / 213.8 cycles on
+average (448 / 394 at most), 198 of 200 events are cut, 71.4% of the
+generated tracks are reported and the fake rate is 0.0026 (`make test`).
+On top_minimal/curved_10, 8 of 10 events are cut.
+
+| Unit figure | Target | Measured | Where |
 |---|---|---|---|
-| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 99.99% (36,857 of 36,861) | `make test`, top/sample_2000 |
-| Tracks above 2 GeV/c crossing all six layers, reported | | 99.76% | `make test`, top/sample_2000 |
-| Fake rate | printed | 0.0001 | `make test`, top/sample_2000 |
-| Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | `make test`, top/sample_2000 |
-| Events of the 2,000-event sample cut | none | 45 | `make test`, top/sample_2000 |
-| Seed hits per loop cycle, engine A / B | at least 0.95 | 0.41 / 0.78 | `make test`, top/sample_2000 |
 | Encoder rate, single roads back to back | | 1.000 vectors per cycle | `make test`, pse |
-| Store hits per cycle per reader, one reader or separate banks | | 1.000 | `make test`, store |
-| Expand roads per cycle with one hit per bin, triplets per cycle otherwise | one road, one triplet | 0.966, 0.977 | `make test`, expand |
+| Expand, back-to-back roads with one hit per bin | one road per cycle | 1.000 roads per cycle | `make test`, expand |
+| Expand, triplets formed per cycle otherwise | up to two | 2.000 | `make test`, expand |
+| Expand, bins read per seed hit | each occupied bin once | 225 reads for 400 named by 8 roads per seed hit | `make test`, expand |
+| Store hits per cycle, one reader alone on alternating banks | | 1.000 | `make test`, store |
 | Egress idle output cycles, back-to-back 20-track events | | 0 | `make test`, egress |
 | Fit, worst parameter error against double precision | one LSB | 0.50 LSB | `make test`, fit |
-| Dedup emission of 128 candidates | | 262 cycles | `make test`, dedup |
+| Dedup emission of 128 candidates, header to trailer | | 261 cycles (131 without removal) | `make test`, dedup |
+| Dedup starts delayed, 300 sample-like events at the period | none | 0 | `make test`, dedup |
 
 Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 
@@ -130,41 +160,37 @@ of 13 cover points hit.
 
 ## Known issues
 
-- Heavy events take longer than the 216-cycle period in the engines, so 45
-  of the 2,000 sample events and one of the ten events of top/curved_10 are
-  cut. The cut events match the model under their trailers' prefixes. The
-  causes measured at the top level are the one-hit-per-cycle store reads in
-  expand, one road per cycle out of the encoder, the pipeline tail of about
-  40 cycles, and the start rule, under which the engines drain between
-  events. The six top-level runs concerned are listed in
-  `dv/known_issues.txt`.
-- The loop rate is 0.41 (engine A) and 0.78 (engine B) seed hits per loop
-  cycle against the target of 0.95, because expand backpressure fills the
-  vector FIFO. The loop counter also includes about five cycles of pipeline
-  latency, which alone limits a 48-hit loop to 0.92.
-- The sample's map fires more fake roads than the architecture estimated:
-  the model counts about 116 roads and 149 triplets per event for engine A
-  (1.5 fake roads per seed hit) and 67 roads and 88 triplets for engine B.
-- Dedup emission takes about 2n + 6 cycles for n candidates, 262 cycles at
-  the candidate cap, so an event at the cap delays the next start.
-- The engine unit test fails on some seeds other than the one CI runs
-  (assertion `a_start_when_idle`, seeds 9, 11 and 14); the cause is not yet
-  found.
-- `make pnr` has routed lst_pse and lst_align only. The lst_coinc run was
-  stopped during detailed routing, and lst_expand, lst_project and lst_store
-  were not run. `make synth` of the full-size top was not run. The macro
-  Liberty files have one typical view, so macros are timed alike at both
-  corners.
+- top/sample_2000_spread cuts one of its 2,000 events. When every link
+  spreads its event over the period, the event fills late, and a heavy
+  event's expand reads wait on the banks of layers 1 and 2 past the window
+  (engine A's lanes read 315 hits of those layers for the cut event). The
+  lanes took the sample from 45 cut events to none and the spread run to
+  one. Further work would deepen the expand read queue or give the layer 1
+  and 2 stores more read bandwidth.
+- The minimal build misses the period on the sample. Without the R-z filter
+  every triplet reaches projection at one per cycle (up to about 280 per
+  event on engine A), so 198 of 200 events of top_minimal/sample_200 and 8 of
+  10 of top_minimal/curved_10 are cut. The cut events match the model under
+  their trailers' prefixes. The fix would be a projection stage with more
+  than one triplet per cycle in the minimal build.
+- With encoder lanes, which candidate finds a full candidate buffer depends
+  on timing, so the prefix of such an event is at most the seed-order one
+  and is taken from the trailer. Nothing checks that it is not lower than
+  it needs to be.
+- The expand lanes are large. Each lane holds per-seed-hit bin tables and a
+  12-deep road queue, about 22,600 more cells than the single-lane expand,
+  and dedup's third event buffer adds about 73,000 cells. The store and
+  dedup changes also raise `make elab` to about 11 GB of memory.
+- The one-road-per-cycle rate of expand is measured with a store latency of
+  3 cycles and no stalls. Under store contention its 12-deep road queue
+  covers a round trip of about 11 cycles.
+- `make pnr` has routed lst_pse and lst_align only. The lst_coinc layout
+  (`make pnr-unit-coinc`) ended detailed routing with 10,095 violations,
+  and a second run after a change to the slice select was killed during
+  detailed routing at 7.5 GB, on a machine shared with other builds.
+  lst_expand, lst_project and lst_store were not run. The macro Liberty files have one typical view,
+  so macros are timed alike at both corners.
 - The shifter proof holds at the formal size only; at 512 bins it did not
-  converge and full size is covered by simulation. The store read proof is
-  bounded at depth 11. The proof that every event completes within its
-  budget plus a stated bound is not written.
-- Coverage and mutants are not yet part of CI. Coverage misses the cover
-  points for an output-full drop and an event dropped whole, because no test
-  fills the 384-row output buffer.
-- The minimal build is linted and elaborated, and the fit, dedup and egress
-  tests run it, but no top-level run uses it.
-- `.ci/run` took about 8 to 10 minutes on eight cores; on two cores the test
-  target will take well over the aim of ten minutes.
-- The directed sequence of a full, an empty and a light event at the event
-  period (design review R3) is not yet a test.
+  converge and full size is covered by simulation.
+- Coverage misses the cover points of the minimal build, because they are
+  bound only into the default top-level build.
