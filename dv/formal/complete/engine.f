@@ -1,0 +1,23 @@
+lst_pkg.sv
+lst_fifo.sv
+lst_rr_arb.sv
+lst_ram_sp.sv
+lst_ram_1r1w.sv
+lst_tab_reg.sv
+fakeram7_128x64.sv
+fakeram7_64x256.sv
+fakeregfile_128x64.sv
+lst_store_reader.sv
+lst_store.sv
+lst_shifter.sv
+lst_align.sv
+lst_coinc.sv
+lst_pse.sv
+lst_expand_plan.sv
+lst_expand_hits.sv
+lst_expand_trip.sv
+lst_expand.sv
+lst_project.sv
+lst_lane.sv
+lst_engine.sv
+lst_engine_complete_fv.sv
