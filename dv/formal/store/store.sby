@@ -1,17 +1,20 @@
 [tasks]
 fill
 read_base read
-read_r0b0 read
-read_r0b1 read
-read_r1b0 read
-read_r1b1 read
-read_r2b0 read
-read_r2b1 read
+read_r0b0 read inv
+read_r0b1 read inv
+read_r1b0 read inv
+read_r1b1 read inv
+read_r2b0 read inv
+read_r2b1 read inv
 
 [options]
-mode prove
+fill: mode prove
 fill: depth 3
-read: depth 1
+read_base: mode bmc
+read_base: depth 11
+inv: mode prove
+inv: depth 1
 
 [engines]
 smtbmc bitwuzla

@@ -48,14 +48,17 @@ register header is `sw/lst_regs.h`.
 The test command, which `.ci/run` calls, is:
 
 ```
-make -k -j "$(nproc)" lint elab test coverage formal mutants
+make -k lint elab
+make -k -j "$(nproc)" MUTANT_JOBS=4 test coverage formal mutants
+make -s summary
 ```
+
+`make elab` runs alone because it needs about 11 GB of memory.
 
 - `make lint`: Verilator `-Wall` and slang on the default and minimal builds,
   with the waivers in `rtl/lint.vlt`.
 - `make elab`: Yosys with `read_slang` checks the whole design for latches,
-  combinational loops, undriven and multiply driven nets. It needs about
-  11 GB of memory.
+  combinational loops, undriven and multiply driven nets.
 - `make test`: the unit testbenches under `dv/unit` (the engine on ten
   seeds), then the top-level runs under `dv/tb` on the default build and
   under `dv/tb/minimal` on the minimal build. Each top-level case is
@@ -134,29 +137,42 @@ Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 | lst_align | `make pnr-unit-align` | 7,724 | +962.5 / +1275.6 ps | +17.9 / +20.2 ps | 0 |
 
 Post-synthesis, before placement and without wire load (`make
-synth-unit-<unit>`), the worst setup slack at WC was +1163.9 ps (pse), +1177.8
-ps (align), +1214.6 ps (coinc), +642.7 ps (expand, measured before its replay was widened to two Y hits
-per cycle),
-+704.4 ps (project) and +785.0 ps (store).
+synth-unit-<unit>`), the worst setup slack at WC was +1163.9 ps (pse),
++1177.8 ps (align), +1214.6 ps (coinc), +704.4 ps (project) and +785.0 ps
+(store), each measured before the encoder lanes. lst_expand with shared bin
+reads gives +502.5 ps at 76,172 cells. `make synth` of the full-size top did
+not finish in this landing.
 
-Proofs (`make formal`), each at the `CFG_FORMAL` sizes:
+Proofs (`make formal`), each at the `CFG_FORMAL` sizes (two lanes). The
+completion proofs cut every multiplier to a free value and give the other
+engine's readers free requests. From the progress bound, an uncut event ends
+within (G + 1)(3 + 2S + 8R + 2Y + 31I + X + P) cycles of its start, with G =
+8, S seed hits, R roads, Y replay steps, I items into projection and X and P
+the hits returned to the lanes and to projection. The same bounds run as
+concurrent assertions in every top-level run
+(`dv/formal/complete/lst_complete_bind.sv`).
 
 | Proof | Property | Result |
 |---|---|---|
 | pse | each set road reported exactly once, in ascending order, across halts and stalls | proved, unbounded (abc pdr) |
 | shifter | the shifter equals a behavioral shift | proved, unbounded (abc pdr) |
 | store, fill | buffers, chains and seed list match a shadow copy | proved, unbounded (k-induction) |
-| store, read | every hit of a bin returned exactly once (16 bins, 8 hits) | bounded, depth 11 |
+| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers) | bounded, depth 11; its strengthening invariants, one task per reader and bank, proved unbounded (k-induction) |
+| complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B |
+| complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B |
+| complete, sequencer | a filled or cut head of the queue starts within H = max(B_E, E) cycles, and a filled event within Q(H + 1) - 1, for engines that end within B_E and an emission within E | proved, unbounded (abc pdr), at B_E = 6, E = 3 and at B_E = 3, E = 2 |
 | evseq | the fill buffer and the processing buffer are never the same, with free inputs on six links | proved, unbounded (abc pdr) |
 
-Mutants (`make mutants`, the 30 rows of `dv/mutants/table.tsv`, drawn with
-`dv/mutants/draw.py` and committed before the run): 28 killed by their unit
-tests, 2 survived and are waived as equivalent by reasoning, each with its
-reason in the table. Neither waiver was proved with eqy.
+Mutants (`make mutants`, the rows of `dv/mutants/table.tsv`, drawn with
+`dv/mutants/draw.py` and committed before their first run) run in CI. A row
+whose line has moved is found again by its drawn text, and a row whose text
+is gone leaves the table. On the tree before the encoder lanes, 28 of 30
+were killed and 2 were waived as equivalent by reasoning, each with its
+reason in the table. The two waived rows are now given to eqy.
 
-Coverage (`make coverage`, run once during development on an earlier tree):
-99.6% of lines and 98.1% of branches, with assertion-only code excluded; 11
-of 13 cover points hit.
+Coverage (`make coverage`) is collected in CI from the builds and runs of
+`make test` and must reach 90% of lines and branches, with every exclusion
+and its reason printed, and hit every cover point of `dv/cover/lst_cover.sv`.
 
 ## Known issues
 
@@ -192,5 +208,22 @@ of 13 cover points hit.
   so macros are timed alike at both corners.
 - The shifter proof holds at the formal size only; at 512 bins it did not
   converge and full size is covered by simulation.
+- The completion bound is proved only in parts. The cut bound and the
+  sequencer's start bounds are unbounded proofs, but the engine's progress
+  bound is bounded at depth 36, which does not reach the bound of a whole
+  event, and the sequencer bounds are proved at small engine and emission
+  bounds only. The emission bound E of the top-level checker (300 cycles)
+  is taken from dedup's stated 2n + 5 cycles at the candidate cap, not
+  proved.
+- The store read proof is bounded at depth 11. k-induction on the whole
+  property did not finish within the 20-minute limit of `make formal`; its
+  per-reader and per-bank invariants are proved unbounded.
+- `make synth` of the full-size top was started but had not finished
+  mapping after three and a half hours on the shared machine, so no
+  full-size synthesis figure is given.
+- Several mutant rows point at lines of expand, engine and dedup that the
+  lane change rewrote. They leave the table by its rule (`make mutants`
+  prints which), and no new draw on the new files has been made yet, so
+  fewer than 30 rows run.
 - Coverage misses the cover points of the minimal build, because they are
   bound only into the default top-level build.
