@@ -12,12 +12,13 @@ read_r2b1 read inv
 fill: mode prove
 fill: depth 3
 read_base: mode bmc
-read_base: depth 11
+read_base: depth 8
 inv: mode prove
 inv: depth 1
 
 [engines]
-smtbmc bitwuzla
+~read_base: smtbmc bitwuzla
+read_base: abc bmc3
 
 [script]
 fill: read_slang -DSYNTHESIS lst_pkg.sv lst_fifo.sv lst_rr_arb.sv lst_ram_sp.sv fakeram7_128x64.sv fakeram7_64x256.sv lst_store_reader.sv lst_store.sv lst_store_shadow.sv lst_store_shape_check.sv lst_store_fill_fv.sv --top lst_store_fill_fv

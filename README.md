@@ -157,7 +157,7 @@ concurrent assertions in every top-level run
 | pse | each set road reported exactly once, in ascending order, across halts and stalls | proved, unbounded (abc pdr) |
 | shifter | the shifter equals a behavioral shift | proved, unbounded (abc pdr) |
 | store, fill | buffers, chains and seed list match a shadow copy | proved, unbounded (k-induction) |
-| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers) | bounded, depth 11; its strengthening invariants, one task per reader and bank, proved unbounded (k-induction) |
+| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers) | bounded, depth 8 (abc bmc3); its strengthening invariants, one task per reader and bank, proved unbounded (k-induction) |
 | complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B |
 | complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B |
 | complete, sequencer | a filled or cut head of the queue starts within H = max(B_E, E) cycles, and a filled event within Q(H + 1) - 1, for engines that end within B_E and an emission within E | proved, unbounded (abc pdr), at B_E = 6, E = 3 and at B_E = 3, E = 2 |
@@ -215,9 +215,11 @@ and its reason printed, and hit every cover point of `dv/cover/lst_cover.sv`.
   bounds only. The emission bound E of the top-level checker (300 cycles)
   is taken from dedup's stated 2n + 5 cycles at the candidate cap, not
   proved.
-- The store read proof is bounded at depth 11. k-induction on the whole
-  property did not finish within the 20-minute limit of `make formal`; its
-  per-reader and per-bank invariants are proved unbounded.
+- The store read proof is bounded at depth 8, down from depth 11 with two
+  readers. With three readers neither k-induction on the whole property nor
+  a depth of 11 finished within the 20-minute limit of `make formal` (depth
+  7 took about 7 minutes with smtbmc). Its per-reader and per-bank
+  invariants are proved unbounded.
 - `make synth` of the full-size top was started but had not finished
   mapping after three and a half hours on the shared machine, so no
   full-size synthesis figure is given.
