@@ -206,7 +206,8 @@ CI_TARGETS := lint elab test coverage formal mutants
 summary:
 	@pass=0; fail=0; \
 	for target in $(CI_TARGETS); do \
-	  read -r verdict seconds < $(BUILD)/status/$$target 2>/dev/null || { verdict=FAIL; seconds=; }; \
+	  verdict=FAIL; seconds=; \
+	  [ -f $(BUILD)/status/$$target ] && read -r verdict seconds < $(BUILD)/status/$$target; \
 	  if [ -n "$$seconds" ]; then at="finished $$seconds s after the start"; else at="failed before its verdict"; fi; \
 	  printf '%-5s %-9s %s\n' "$$verdict" "$$target" "$$at"; \
 	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
