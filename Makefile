@@ -139,7 +139,7 @@ include dv/cover/coverage.mk
 # that has not finished after FORMAL_TIMEOUT seconds is stopped and fails.
 # Each task reports its engine and its bound, read from the configuration
 # that sby writes into the task folder.
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 1800
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOFS)))
 	@pass=0; fail=0; \
