@@ -71,7 +71,7 @@ make -s summary
   the same builds and runs as `make test`, with the cover points of
   `dv/cover/lst_cover.sv`. It fails under 90% or on a missed cover point.
 - `make formal`: the SymbiYosys proofs under `dv/formal`, each stopped and
-  failed after 20 minutes.
+  failed after 30 minutes.
 - `make mutants`: the one-line faults of `dv/mutants/table.tsv`, each run
   against its test on a copy of the tree.
 - `make summary` prints the verdict of each of these targets.
@@ -217,7 +217,7 @@ and its reason printed, and hit every cover point of `dv/cover/lst_cover.sv`.
   proved.
 - The store read proof is bounded at depth 8, down from depth 11 with two
   readers. With three readers neither k-induction on the whole property nor
-  a depth of 11 finished within the 20-minute limit of `make formal` (depth
+  a depth of 11 finished within the 20-minute limit then set for `make formal` (depth
   7 took about 7 minutes with smtbmc). Its per-reader and per-bank
   invariants are proved unbounded.
 - `make synth` of the full-size top was started but had not finished
