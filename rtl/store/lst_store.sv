@@ -143,9 +143,12 @@ module lst_store
   logic [1:0][READERS-1:0] bank_req;
   logic [1:0][READERS-1:0] bank_grant;
 
+  logic [READERS-1:0][1:0] lookup_need;
+  logic [READERS-1:0] lookup_grant;
   row_t [READERS-1:0][1:0] lookup_row;
-  index_t [READERS-1:0][1:0] lookup_head;
-  index_t [READERS-1:0][1:0] lookup_remain;
+  row_t [1:0] lookup_at;  // row of each bank's lookup port
+  index_t [1:0] lookup_head;
+  index_t [1:0] lookup_remain;
   logic [READERS-1:0][1:0] reader_req;
   logic [READERS-1:0][1:0] reader_grant;
   index_t [READERS-1:0][1:0] reader_addr;
@@ -179,19 +182,66 @@ module lst_store
     end
   end
 
-  // PROCESSING BUFFER TABLES
-  // The buffer is selected once per bank, so each reader's lookup is a row
-  // mux of a single table.
-  index_t proc_head  [2][BANK_BINS];
-  index_t proc_remain[2][BANK_BINS];
+  // LOOKUP PORTS
+  // Each bank's head and count-1 table of the processing buffer has one
+  // lookup port, so a bank starts at most one chain per cycle, which keeps
+  // up with its one hit per cycle. A round-robin first pick takes the ports
+  // its request needs, and the lowest-numbered other reader whose request
+  // needs only the port left takes that one.
+  logic [READERS-1:0] lookup_want;
+  logic [READERS-1:0] first_grant;
+  logic [READERS-1:0] second_grant;
+  logic [1:0] first_need;
+
+  for (genvar r = 0; r < READERS; r++) begin : g_want
+    assign lookup_want[r] = lookup_need[r] != '0;
+  end
+
+  if (READERS > 1) begin : g_lookup_arb
+    lst_rr_arb #(
+        .N(READERS)
+    ) u_arb (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .req  (lookup_want),
+        .take (1'b1),
+        .grant(first_grant)
+    );
+  end else begin : g_lookup_single
+    assign first_grant = lookup_want;
+  end
+
+  always_comb begin
+    logic [1:0] taken;
+    first_need = '0;
+    for (int r = 0; r < int'(READERS); r++) begin
+      first_need = first_need | ({2{first_grant[r]}} & lookup_need[r]);
+    end
+    taken = first_need;
+    second_grant = '0;
+    for (int r = 0; r < int'(READERS); r++) begin
+      if (lookup_want[r] && !first_grant[r] && ((lookup_need[r] & taken) == '0)) begin
+        second_grant[r] = 1'b1;
+        taken = taken | lookup_need[r];
+      end
+    end
+  end
+
+  assign lookup_grant = first_grant | second_grant;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      for (int row = 0; row < int'(BANK_BINS); row++) begin
-        proc_head[p][row]   = head_q[proc_buf][p][row];
-        proc_remain[p][row] = remain_tab[proc_buf][p][row];
+      lookup_at[p] = '0;
+      for (int r = 0; r < int'(READERS); r++) begin
+        lookup_at[p] = lookup_at[p]
+                     | ({(BW - 1) {lookup_grant[r] && lookup_need[r][p]}} & lookup_row[r][p]);
       end
     end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_lookup
+    assign lookup_head[p]   = head_q[proc_buf][p][lookup_at[p]];
+    assign lookup_remain[p] = remain_tab[proc_buf][p][lookup_at[p]];
   end
 
   // BANK ARBITRATION AND CHAIN READS
@@ -250,11 +300,6 @@ module lst_store
 
   // READERS
   for (genvar r = 0; r < READERS; r++) begin : g_reader
-    for (genvar p = 0; p < 2; p++) begin : g_lookup
-      assign lookup_head[r][p]   = proc_head[p][lookup_row[r][p]];
-      assign lookup_remain[r][p] = proc_remain[p][lookup_row[r][p]];
-    end
-
     lst_store_reader #(
         .CFG  (CFG),
         .req_t(req_t),
@@ -269,9 +314,11 @@ module lst_store
         .rsp_valid    (rd_rsp_valid[r]),
         .rsp_ready    (rd_rsp_ready[r]),
         .rsp          (rd_rsp[r]),
+        .lookup_need  (lookup_need[r]),
+        .lookup_grant (lookup_grant[r]),
         .lookup_row   (lookup_row[r]),
-        .lookup_head  (lookup_head[r]),
-        .lookup_remain(lookup_remain[r]),
+        .lookup_head  (lookup_head),
+        .lookup_remain(lookup_remain),
         .bank_req     (reader_req[r]),
         .grant        (reader_grant[r]),
         .read_addr    (reader_addr[r]),
@@ -374,7 +421,23 @@ module lst_store
       outstanding_q[r] != '0 |-> $stable(proc_buf));
     // verilog_format: on
 
-    // A reader that keeps asking is served within one turn of every other
+    // A reader that keeps asking gets its lookup and each bank within one
+    // turn of every other reader
+    logic [7:0] lookup_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lookup_wait_q <= '0;
+      end else begin
+        lookup_wait_q <= (lookup_want[r] && !lookup_grant[r]) ? lookup_wait_q + 1'b1 : '0;
+      end
+    end
+
+    a_lookup_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_want[r] |-> (lookup_wait_q < 8'(READERS))
+        && ((lookup_wait_q != 8'(READERS - 1)) || lookup_grant[r]));
+
     for (genvar p = 0; p < 2; p++) begin : g_bank
       logic [7:0] wait_q;
 
@@ -394,6 +457,14 @@ module lst_store
 
   // verilog_format: off
   for (genvar p = 0; p < 2; p++) begin : g_check_bank
+    logic [READERS-1:0] port_users;
+
+    for (genvar r = 0; r < READERS; r++) begin : g_user
+      assign port_users[r] = lookup_grant[r] && lookup_need[r][p];
+    end
+
+    a_one_lookup : assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(port_users));
     a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(bank_grant[p]));
     a_read_not_filled : assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,8 @@ module lst_store_reader
     output rsp_t rsp,
 
     // head and count-1 of the bins named by the queued request, per bank
+    output logic [1:0]         lookup_need,   // banks of a request ready to dispatch
+    input  logic               lookup_grant,  // the lookup ports it needs serve this reader
     output logic [1:0][BW-2:0] lookup_row,
     input  logic [1:0][IW-1:0] lookup_head,
     input  logic [1:0][IW-1:0] lookup_remain,
@@ -76,6 +78,7 @@ module lst_store_reader
   bin_index_t              bin_k;
   bin_index_t              bin_km1;
   logic       [       1:0] need;  // per bank
+  logic                    ready;  // the queued request can dispatch once it has the lookup
   logic                    dispatch;
 
   segment_t                seg_in;
@@ -126,9 +129,11 @@ module lst_store_reader
     assign lookup_row[p] = (bin_k[0] == 1'(p)) ? bin_k[BW-1:1] : bin_km1[BW-1:1];
   end
 
-  assign dispatch = req_pending && seg_ready
-                 && (!need[0] || chain_ready[0])
-                 && (!need[1] || chain_ready[1]);
+  assign ready = req_pending && seg_ready
+              && (!need[0] || chain_ready[0])
+              && (!need[1] || chain_ready[1]);
+  assign lookup_need = ready ? need : '0;
+  assign dispatch = ready && lookup_grant;
   assign req_pop = dispatch;
 
   assign seg_in.first_bank = req_out.rd_km1 ? bin_km1[0] : bin_k[0];
@@ -274,6 +279,10 @@ module lst_store_reader
     rsp_valid && !rsp_ready && !flush |=> flush || (rsp_valid && $stable(rsp)));
   a_rsp_segment : assert property (@(posedge clk) disable iff (!rst_n)
     data_valid != '0 |-> seg_valid);
+  a_lookup_ready : assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_grant |-> ready);
+  a_request_named : assert property (@(posedge clk) disable iff (!rst_n)
+    req_pending |-> need != '0);
   // verilog_format: on
 
   for (genvar p = 0; p < 2; p++) begin : g_check_bank

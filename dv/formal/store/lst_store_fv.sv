@@ -238,13 +238,12 @@ module lst_store_fv
   end
 
   // ENVIRONMENT
-  logic       [        1:0][CNT_W-1:0] filled_q;  // hits per buffer since its clear
-  logic                                proc_valid_q;
-  logic                                proc_buf_q;
-  logic       [READERS-1:0]            req_wait_q;  // request held from the last cycle
-  lst_rdreq_t [READERS-1:0]            req_q;
-  logic                                idle;
-  logic       [  CNT_W-1:0]            fill_index;
+  logic                     proc_valid_q;
+  logic                     proc_buf_q;
+  logic       [READERS-1:0] req_wait_q;  // request held from the last cycle
+  lst_rdreq_t [READERS-1:0] req_q;
+  logic                     idle;
+  logic       [  CNT_W-1:0] fill_index;
 
   always_ff @(posedge clk) begin
     proc_valid_q <= proc_valid;
@@ -267,24 +266,25 @@ module lst_store_fv
   assert property (@(posedge clk) proc_ok);
 
   // PROOF PARTS
-  // PART 0 proves every property in one induction. A run for PART 1 proves
-  // every property outside the reader chains, a run for PART 2 + 2r + p
-  // the chains of reader r and bank p. Such a run assumes every other part
-  // in the cycle before, so the runs together make the same induction as
-  // PART 0 and each solver call checks fewer properties.
-  localparam int unsigned PARTS = 1 + 2 * READERS;
+  // With PART 0 one induction step checks every property, which bitwuzla
+  // did not finish within 45 minutes. The proof is therefore split: PART 1
+  // proves the shadow, the buffer contents and the held processing buffer,
+  // PART 2 + 3r the order check and request queues of reader r, and
+  // PART 3 + 3r + p the chains of reader r in bank p. Each part assumes
+  // every other part one cycle earlier, so the parts together make the same
+  // 1-induction.
+  localparam int unsigned PARTS = 1 + 3 * READERS;
 
-  logic [  PARTS-1:0] part_ok;
-  logic [  PARTS-1:0] part_ok_q;
-  logic [READERS-1:0] base_ok;
+  logic [PARTS-1:0] part_ok;
+  logic [PARTS-1:0] part_ok_q;
+
+  assign part_ok[0] = u_shadow.ok && u_shape.ok && proc_ok;
 
   for (genvar r = 0; r < READERS; r++) begin : g_part_ok
-    assign base_ok[r] = g_reader[r].u_inv.base_ok;
-    assign part_ok[1+2*r] = g_reader[r].u_inv.bank_ok[0];
-    assign part_ok[2+2*r] = g_reader[r].u_inv.bank_ok[1];
+    assign part_ok[1+3*r] = u_check.reader_ok[r] && g_reader[r].u_inv.base_ok;
+    assign part_ok[2+3*r] = g_reader[r].u_inv.bank_ok[0];
+    assign part_ok[3+3*r] = g_reader[r].u_inv.bank_ok[1];
   end
-
-  assign part_ok[0] = u_shadow.ok && u_shape.ok && u_check.ok && proc_ok && (&base_ok);
 
   always_ff @(posedge clk) begin
     part_ok_q <= init_q ? '1 : part_ok;
