@@ -217,7 +217,8 @@ were accepted. Event k starts when all of these hold:
 * it is the oldest event not yet started,
 * it is filled,
 * both engines have finished event k-1,
-* the output stage has finished emitting event k-3.
+* duplicate removal has passed on the end of event k-3, in this cycle or
+  earlier (see Duplicate removal).
 
 An event that any layer closed as malformed is not processed. It starts in
 its turn, produces no tracks, and goes out as a header and a trailer with the
@@ -362,6 +363,37 @@ dropped and counted. Its mask has a bit per layer with a hit.
 Within a seed hit, candidates leave the engine in road order, then triplet
 order. Seed hits of different lanes interleave (see Seeding).
 
+Store reads
+~~~~~~~~~~~
+
+Expand and projection read a layer's hits through bin reads. A read names
+bin K, bin K-1 or both, and its hits come back bin K-1 first, newest first
+within a bin. Each layer's processing buffer is split into two banks by bin
+parity, so the two bins of a read are in different banks.
+
+The readers of a layer are the N expand lanes of the engine that uses it as
+a bitmap layer (readers 0 to N-1) and the projection of the other engine
+(reader N). Layers 1, 2, 4 and 5 therefore have N + 1 readers, and layers 3
+and 6 have the other engine's projection only.
+
+* Each bank has one lookup port for the head and count of its bins, so a
+  bank starts at most one chain per cycle. A read starts in a cycle in which
+  it gets the port of every bank it names. The first port user is picked
+  round-robin among the readers with a read ready to start, and then the
+  lowest-numbered other reader whose read needs only the port left takes
+  that port.
+* Each bank returns one hit per cycle, round-robin between the readers that
+  have a chain in progress and room for the hit. A reader that cannot take
+  a hit loses its turn and never holds the bank.
+* A reader that keeps asking waits at most N cycles for a lookup port and at
+  most N cycles for each bank.
+* A cut discards every read in flight on the buffer.
+
+Which reader is served first never changes the tracks of an event that is
+neither cut nor truncated. It changes only when work completes, and so the
+loop time, the prefixes of a cut event and which candidate finds a full
+candidate buffer. The trailer gives the prefixes in each of these cases.
+
 Fit
 ---
 
@@ -397,18 +429,21 @@ Duplicate removal
 -----------------
 
 The candidates of an event are kept in a buffer of 128 entries, and three
-events can be held at once. When a candidate finds the buffer full, it is
+events can be held at once. Every started event holds a buffer, malformed
+and cut events included, from its start until its end leaves duplicate
+removal, so the start rule under Event sequencing never finds all three
+taken. When a candidate finds the buffer full, it is
 dropped, the event is flagged, and the prefix of its engine ends at its seed
 index if that is lower (see Truncation).
 
 Output order is engine A then engine B, each by seed index, and within a
 seed hit in arrival order. Candidates beyond their engine's prefix are
-removed first. Two candidates share a hit when they have a hit on the same layer with the
-same id. With the duplicate threshold N (1 to 6), survival is decided in
-rank order. A candidate ranks before another when its chi-square is lower,
+removed first. Two candidates share a hit when they have a hit on the same
+layer with the same id. With the duplicate threshold ``DUP_N`` (1 to 6),
+survival is decided in rank order. A candidate ranks before another when its chi-square is lower,
 or equal and it comes earlier in output order. Taking candidates in rank
 order, a candidate is discarded when an already kept candidate shares at
-least N hits with it, and kept otherwise. Only kept candidates discard
+least ``DUP_N`` hits with it, and kept otherwise. Only kept candidates discard
 others. The kept candidates are output in output order. A threshold of 0 or
 7 removes nothing. In a build without duplicate removal nothing is removed
 and the output order is the same.
@@ -870,9 +905,16 @@ order of the Fit section.
 Meeting requests
 ----------------
 
-* Both engines read one store bank: the bank serves one hit per cycle,
-  alternating between readers that can take a hit. The order between them
-  is free and does not change any output.
+* Several readers of one layer (the lanes of one engine and the other
+  engine's projection) ask for one bank in one cycle. The bank starts one
+  chain and returns one hit per cycle, in the order given under Store
+  reads. The order is free and does not change the tracks of a complete
+  event.
+* A seed hit with roads finds several lanes free: it goes to the
+  lowest-numbered one.
+* Several lanes have a triplet ready for projection in one cycle: they are
+  taken round-robin, one per cycle. The interleaving is free because
+  duplicate removal restores the output order.
 * Both engines offer a candidate to the fitter in one cycle: they are taken
   alternately. The interleaving is free because duplicate removal restores
   the output order.
@@ -880,6 +922,10 @@ Meeting requests
   the old version.
 * A cut and the completion of a seed hit in one cycle: the seed hit counts
   as complete if its last candidate left its engine in that cycle or before.
+* A cut and a full candidate buffer in one event: each engine's prefix in
+  the trailer is the lower of the two.
+* The end of event k-3 leaves duplicate removal in the cycle in which
+  event k is otherwise ready to start: k starts in that cycle.
 * An APB write to a table register and a stage switching to the shadow
   cannot meet, because the shadow is protected from the commit until every
   stage has switched.
