@@ -5,8 +5,9 @@ The plan of the block was reviewed before design work by readers who had no
 part in it and got only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second review of the
 plan found six more cases. When the engines got encoder lanes, the revised
-plan was reviewed again in the same way and its five cases are R10 to R14. The table keeps each fault that held, with its
-fix and the test or run that covers it. The "Covered by" column names the
+plan was reviewed again in the same way and its five cases are R10 to R14.
+The table keeps each fault that held, with its fix and the test or run that
+covers it. The "Covered by" column names the
 make target and test. Where that test is not yet in the suite, the entry says
 so and the known-issues list in the README carries it.
 
@@ -28,30 +29,39 @@ so and the known-issues list in the README carries it.
        reads only occupied bins and pairs adjacent ones into one read. The
        map still fires about 2.4 roads per seed hit on engine A, so the
        engines got encoder lanes (R10).
-     - ``make test``, top/sample_2000 (period, truncation, loop rate, bank
-       busy fractions). With four lanes no event is cut.
+     - ``make test``: top/sample_2000 (no cut or truncation at the 216-cycle
+       period, loop rate, bank busy fractions). With four lanes no event is
+       cut.
    * - R2. Dedup emits one track per cycle, but a 64-bit buffer takes one of
        the three track words per cycle, so a 20-track event loses about 13
        tracks.
      - high
      - One track per buffer row, three 64-bit banks written together. The
        read side serializes.
-     - ``make test``: egress unit test, back-to-back 20-track events.
+     - ``make test``: egress unit test (twelve back-to-back 20-track events
+       with no idle output cycle and every word checked).
    * - R3. A full event k, an empty k+1 and a light k+2 at the event period
        overrun the two dedup buffers and mix k+2's candidates into k+1.
      - high
      - Dedup holds three event buffers, and processing of k starts only
        after dedup has finished emitting k-3.
      - ``make test``: top/full_empty_light (a full, an empty and a light
-       event at the period, three times), sequencer unit test.
+       event at the period, three times, against the model), dedup unit test
+       (300 sample-like events and 60 full, empty and light events at the
+       period, with no start waiting for a buffer), sequencer unit test
+       (every start compared cycle by cycle with a model that holds it
+       until an event buffer is free).
    * - R4. A repeated or old header selects the buffer that the engines are
        reading, clears its bitmap and writes its SRAMs during reads.
      - high
      - A header is accepted only inside the tag window and only when its
        buffer is free, held by the same tag or held by an older one. Other
        headers and their words are discarded and counted.
-     - ``make test``: ingest and sequencer unit test. ``make formal``: fill
-       and processing buffers never meet.
+     - ``make test``: sequencer unit test, which runs lst_ingest with
+       lst_evseq (a repeated event and an old tag while the buffer is read,
+       checked for clears and framing drops), top/framing (a repeated event
+       against the model). ``make formal``: evseq (fill and processing
+       buffers never the same).
    * - R5. A commit applied at the processing start of k reached k-1's
        candidates still in the fitter and dedup. Ingest binning had no
        shadow, and a coefficient row written in several APB writes could be
@@ -61,22 +71,28 @@ so and the known-issues list in the README carries it.
        Each stage switches when that event reaches it, through an in-band
        marker downstream. The shadow is protected while the commit is in
        flight. The fit coefficients have a shadow bank.
-     - ``make test``: register unit test, sequencer unit test (binding),
-       top/map_swap.
+     - ``make test``: register unit test (writes refused while a commit is
+       in flight), sequencer unit test (binding, versions of the events
+       around a commit), top/map_swap (a map and threshold committed
+       mid-event, against the model).
    * - R6. With one reader owning a store until its chain ends, A's expand
        can hold layer 1 while B's expand holds layer 4, each waiting on the
        other's projection. Nothing moves until a later header cuts the event.
      - high
      - Each bank serves one hit per cycle, round-robin between the readers
        that can take a hit. A reader that cannot take one loses its turn.
-     - ``make test``: store unit test with stalled readers, top/dense_cross
-       and top_minimal/dense_cross (dense bins read by one engine's expand
-       and the other's projection at once).
+       The bank's one head and count lookup is shared round-robin in the
+       same way, so a bank starts at most one chain per cycle.
+     - ``make test``: store unit test (a reader beside stalled readers on
+       its bank keeps one hit per cycle), top/dense_cross and
+       top_minimal/dense_cross (dense bins read by one engine's expand and
+       the other's projection at once, against the model).
    * - R7. A 7-bit count wraps at 128 hits in one bin, which then reads back
        empty.
      - medium
      - The count field holds the count minus one.
-     - ``make test``: store unit test, top/dense_bin, top/layer_129.
+     - ``make test``: store unit test (128 hits in one bin read back once
+       each), top/dense_bin and top/layer_129 (against the model).
    * - R8. With a full dedup buffer, which candidates were dropped depended
        on the fitter's arbitration, and with a full egress buffer a later
        track could fit after an earlier one was dropped. A model could not
@@ -85,7 +101,11 @@ so and the known-issues list in the README carries it.
      - A candidate that finds no room ends its engine's prefix at its seed
        hit. Once egress drops a track it drops the rest of the event's
        tracks, and the trailer gives the count.
-     - ``make test``: dedup and egress unit tests (overflow).
+     - ``make test``: dedup unit test (overflow, prefix at the lowest
+       dropped seed hit), egress unit test (overflow into a stalled sink,
+       header and trailer reservation), top/all_roads (candidate buffer
+       full) and top/egress_full (output buffer full and an event dropped
+       whole), both against the model using the trailers.
    * - R9. A whole engine at 256 bins and 64 roads is 65,000 to 110,000 cells,
        too large for one layout run. Four independent muxes per road make the
        coincidence about 65,000 cells alone.
@@ -99,7 +119,8 @@ so and the known-issues list in the README carries it.
      - high
      - The commit register has a fit-bank bit. The banks swap only when it
        is set. Software writes the whole inactive bank before setting it.
-     - ``make test``: register unit test (fit-bank bit), fit unit test.
+     - ``make test``: register unit test (fit-bank bit), fit unit test
+       (each event fitted from the bank its tables name).
    * - S2. A commit bound to an event that is then malformed or cut before it
        starts was never seen by the engines, so the next event ran with new
        binning and old alignment. The commit could also stay pending and keep
@@ -108,7 +129,9 @@ so and the known-issues list in the README carries it.
      - Each event carries its table version. Each stage switches at the
        first event it handles whose version differs from its own, whether or
        not the bound event reached it.
-     - ``make test``: sequencer unit test (commit bound to a malformed event).
+     - ``make test``: sequencer unit test (commit bound to a malformed
+       event), top/commit_lost_event (commits bound to a malformed event and
+       to one cut before it starts, against the model).
    * - S3. One corrupted header tag 65 ahead was accepted and made the layer
        reject the next 64 good events. A link back after a long outage was
        rejected in the same way.
@@ -116,14 +139,19 @@ so and the known-issues list in the README carries it.
      - A header passes only 1 to 4 tags ahead. A header outside that window
        is discarded without changing the last tag, and two consecutive tags
        resynchronize the link.
-     - ``make test``: ingest unit test (corrupted tag, long outage).
+     - ``make test``: sequencer unit test, which runs lst_ingest with
+       lst_evseq (corrupted tag, long outage, four tags ahead taken and five
+       not), top/framing (corrupted header tag and resynchronization,
+       against the model).
    * - S4. Dedup switched its threshold at the next event's start marker,
        which can arrive while it still emits the previous event, so the rest
        of that event used the new threshold.
      - medium
      - The threshold and version are latched with each dedup event buffer at
        its start marker.
-     - ``make test``: dedup unit test (threshold latched per buffer).
+     - ``make test``: dedup unit test (threshold latched per buffer),
+       top/dedup_switch (a threshold change bound to the event behind a
+       128-candidate event, against the model).
    * - S5. With "discarded if another kept one ranks before it", a discarded
        candidate M could discard a real track Q that shares no hit with any
        reported track. The rule could also be read as survivors only, so the
@@ -151,7 +179,8 @@ so and the known-issues list in the README carries it.
        hit share their bin reads.
      - ``make test``: top/sample_2000 and top/sample_2000_spread (no cut,
        bank busy fractions printed), expand unit test (road and triplet
-       rates, each bin read once per seed hit).
+       rates, each bin read once per seed hit). top/sample_2000_spread
+       still cuts one of its 2,000 events and is a known issue.
    * - R11. Releasing an engine's buffer at its last read would let event
        k+1 start and switch the engine's tables under k's tail. A commit
        bound to k+1 that raises the minimum hit count would drop k's last
@@ -186,4 +215,5 @@ so and the known-issues list in the README carries it.
      - The sample runs both as generated and with every link spreading its
        events over the whole period, with skew between layers. Neither may
        cut an event.
-     - ``make test``: top/sample_2000_spread.
+     - ``make test``: top/sample_2000_spread, which still cuts one of its
+       2,000 events and is a known issue.
