@@ -577,8 +577,10 @@ Every loss inside the block leaves an output that the trailer describes.
   order, whose work is complete. The event's tracks are exactly those that
   the rules above give for the seed hits below the prefixes. Without
   truncation each prefix equals the hit count of the engine's seed layer.
-* A cut during processing sets each prefix to the number of seed hits whose
-  work had completely left the engine in the cycle of the cut.
+* A cut during processing sets each prefix to the number of leading seed
+  hits, in seed order, whose work had completely left the engine in the
+  cycle of the cut. Seed hits past the first incomplete one do not count,
+  even when their work has left, and their candidates are removed.
 * A candidate that finds the candidate buffer full lowers its engine's
   prefix to its seed index if that is lower, so the rest of its seed hit is
   removed too.
