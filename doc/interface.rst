@@ -431,22 +431,22 @@ Duplicate removal
 The candidates of an event are kept in a buffer of 128 entries, and three
 events can be held at once. Every started event holds a buffer, malformed
 and cut events included, from its start until its end leaves duplicate
-removal, so the start rule under Event sequencing never finds all three
-taken. When a candidate finds the buffer full, it is
-dropped, the event is flagged, and the prefix of its engine ends at its seed
-index if that is lower (see Truncation).
+removal. This is why an event waits for event k-3 before it starts (see
+Event sequencing). When a candidate finds the buffer full, it is dropped,
+the event is flagged, and the prefix of its engine ends at its seed index if
+that is lower (see Truncation).
 
 Output order is engine A then engine B, each by seed index, and within a
 seed hit in arrival order. Candidates beyond their engine's prefix are
 removed first. Two candidates share a hit when they have a hit on the same
 layer with the same id. With the duplicate threshold ``DUP_N`` (1 to 6),
-survival is decided in rank order. A candidate ranks before another when its chi-square is lower,
-or equal and it comes earlier in output order. Taking candidates in rank
-order, a candidate is discarded when an already kept candidate shares at
-least ``DUP_N`` hits with it, and kept otherwise. Only kept candidates discard
-others. The kept candidates are output in output order. A threshold of 0 or
-7 removes nothing. In a build without duplicate removal nothing is removed
-and the output order is the same.
+survival is decided in rank order. A candidate ranks before another when
+its chi-square is lower, or equal and it comes earlier in output order.
+Taking candidates in rank order, a candidate is discarded when an already
+kept candidate shares at least ``DUP_N`` hits with it, and kept otherwise.
+Only kept candidates discard others. The kept candidates are output in
+output order. A threshold of 0 or 7 removes nothing. In a build without
+duplicate removal nothing is removed and the output order is the same.
 
 The header of an event leaves 4 cycles after the later of its two end
 markers, or 2 cycles after the previous trailer if that is later. The
@@ -654,10 +654,13 @@ Every table register is a shadow. Software writes the shadow and then writes
 ``COMMIT``. The commit is pending until it binds to the first event whose
 first header is accepted after the commit write. That event and every later
 one run entirely under the new tables. Its header reports the new table
-version, which is one more than the previous version (mod 256). A commit
-written while no event is in flight applies at once. The shadow is protected
-from the commit write until every stage has switched, that is until the
-bound event has reached the output stage.
+version, which is one more than the previous version (mod 256). An event
+is in flight from the acceptance of its first header until its end leaves
+duplicate removal. A commit written while no event is in flight applies at
+once. A pending commit that no header has bound applies in the first cycle
+in which nothing is in flight. The shadow is protected from the commit write
+until every stage has switched, that is until the bound event has reached
+duplicate removal.
 
 A commit written in the same cycle as an event's first header binds to a
 later event.
