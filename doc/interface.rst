@@ -925,6 +925,9 @@ Meeting requests
   the output order.
 * A commit write and an event's first header in one cycle: the event keeps
   the old version.
+* A header of a newer tag takes an event's buffer in the cycle in which
+  that event starts: the event starts as cut, is not processed, and goes
+  out with prefixes of 0.
 * A cut and the completion of a seed hit in one cycle: the seed hit counts
   as complete if its last candidate left its engine in that cycle or before.
 * A cut and a full candidate buffer in one event: each engine's prefix in
