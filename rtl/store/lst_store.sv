@@ -70,9 +70,8 @@ module lst_store
   logic [1:0][BINS-1:0] bitmap_q;
   cnt_t [1:0] hits_q;
 
-  // per buffer, parity bank and row
-  index_t head_q[2][2][BANK_BINS];
-  index_t remain_tab[2][2][BANK_BINS];  // count-1
+  index_t [1:0] buf_fill_head;  // per buffer
+  index_t [1:0] buf_fill_remain;
 
   assign fill_bin  = bin_index_t'(fill.bin);
   assign fill_bank = fill_bin[0];
@@ -85,8 +84,8 @@ module lst_store
   end
 
   assign fill_first  = clear_now[fill.buf_sel] || !bitmap_q[fill.buf_sel][fill_bin];
-  assign fill_head   = head_q[fill.buf_sel][fill_bank][fill_row];
-  assign fill_remain = remain_tab[fill.buf_sel][fill_bank][fill_row];
+  assign fill_head   = buf_fill_head[fill.buf_sel];
+  assign fill_remain = buf_fill_remain[fill.buf_sel];
 
   always_comb begin
     fill_word         = '0;
@@ -116,12 +115,32 @@ module lst_store
     end
   end
 
+  // HEAD AND COUNT TABLES
   // Head and count-1 mean something only where the bitmap bit is set, so
-  // they are left without reset and a clear never touches them.
-  always_ff @(posedge clk) begin
-    if (fill_valid) begin
-      head_q[fill.buf_sel][fill_bank][fill_row]     <= fill_id;
-      remain_tab[fill.buf_sel][fill_bank][fill_row] <= fill_first ? '0 : fill_remain + 1'b1;
+  // they are left without reset and a clear never touches them. Each buffer
+  // has its own tables, so that synthesis sees two memories below the macro
+  // limit rather than one above it.
+  row_t [1:0] lookup_at;  // row of each bank's lookup port
+  index_t [1:0][1:0] buf_lookup_head;  // per buffer and bank
+  index_t [1:0][1:0] buf_lookup_remain;
+
+  for (genvar b = 0; b < 2; b++) begin : g_table
+    index_t head_q  [2][BANK_BINS];  // per parity bank and row
+    index_t remain_q[2][BANK_BINS];  // count-1
+
+    always_ff @(posedge clk) begin
+      if (fill_now[b]) begin
+        head_q[fill_bank][fill_row]   <= fill_id;
+        remain_q[fill_bank][fill_row] <= fill_first ? '0 : fill_remain + 1'b1;
+      end
+    end
+
+    assign buf_fill_head[b]   = head_q[fill_bank][fill_row];
+    assign buf_fill_remain[b] = remain_q[fill_bank][fill_row];
+
+    for (genvar p = 0; p < 2; p++) begin : g_bank
+      assign buf_lookup_head[b][p]   = head_q[p][lookup_at[p]];
+      assign buf_lookup_remain[b][p] = remain_q[p][lookup_at[p]];
     end
   end
 
@@ -146,7 +165,6 @@ module lst_store
   logic [READERS-1:0][1:0] lookup_need;
   logic [READERS-1:0] lookup_grant;
   row_t [READERS-1:0][1:0] lookup_row;
-  row_t [1:0] lookup_at;  // row of each bank's lookup port
   index_t [1:0] lookup_head;
   index_t [1:0] lookup_remain;
   logic [READERS-1:0][1:0] reader_req;
@@ -239,10 +257,8 @@ module lst_store
     end
   end
 
-  for (genvar p = 0; p < 2; p++) begin : g_lookup
-    assign lookup_head[p]   = head_q[proc_buf][p][lookup_at[p]];
-    assign lookup_remain[p] = remain_tab[proc_buf][p][lookup_at[p]];
-  end
+  assign lookup_head   = buf_lookup_head[proc_buf];
+  assign lookup_remain = buf_lookup_remain[proc_buf];
 
   // BANK ARBITRATION AND CHAIN READS
   // The next pointer goes from the RAM output through the buffer, pointer

@@ -78,8 +78,8 @@ module lst_store_fill_fv
   // STATE OF THE STORE
   for (genvar b = 0; b < 2; b++) begin : g_buf
     for (genvar k = 0; k < BINS; k++) begin : g_bin
-      assign head_state[b][k]   = u_store.head_q[b][k%2][k/2];
-      assign remain_state[b][k] = u_store.remain_tab[b][k%2][k/2];
+      assign head_state[b][k]   = u_store.g_table[b].head_q[k%2][k/2];
+      assign remain_state[b][k] = u_store.g_table[b].remain_q[k%2][k/2];
     end
     for (genvar i = 0; i < HITS; i++) begin : g_hit
       assign word_state[b][0][i] = u_store.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
