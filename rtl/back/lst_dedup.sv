@@ -281,6 +281,8 @@ module lst_dedup
   logic               em_tail;
   logic               em_begin;
   logic               em_out;
+  logic               step_live;  // step names a stored candidate
+  logic               pass_done;
   cnt_t      [   1:0] em_prefix;
   lst_mark_t          em_mark;
   logic               o1_valid;
@@ -289,6 +291,8 @@ module lst_dedup
   assign em_head = (em_state == EM_HEAD);
   assign em_tail = (em_state == EM_TAIL);
   assign em_out = (em_state == EM_OUT);
+  assign step_live = step < em_count;
+  assign pass_done = (step + CW'(1)) >= em_count;
   assign em_prefix = mark[em_sel].prefix;
   assign em_begin = (em_state == EM_IDLE) && (buf_state[em_sel] == BUF_FULL);
 
@@ -308,15 +312,16 @@ module lst_dedup
         EM_IDLE: begin
           if (em_begin) em_state <= EM_HEAD;
         end
+        // An empty event still spends one cycle in each pass, so that
+        // the trailer follows the header after 2n + 5 cycles for every n.
         EM_HEAD: begin
           step <= '0;
-          if (em_count == '0) em_state <= EM_TAIL;
-          else if (CFG.dedup_en) em_state <= EM_RANK;
+          if (CFG.dedup_en) em_state <= EM_RANK;
           else em_state <= EM_OUT;
         end
         EM_RANK: begin
           step <= step + 1'b1;
-          if (step == em_count - 1'b1) em_state <= EM_DRAIN;
+          if (pass_done) em_state <= EM_DRAIN;
         end
         EM_DRAIN: begin
           step <= '0;
@@ -324,7 +329,7 @@ module lst_dedup
         end
         EM_OUT: begin
           step <= step + 1'b1;
-          if (step == em_count - 1'b1) em_state <= EM_FLUSH;
+          if (pass_done) em_state <= EM_FLUSH;
         end
         EM_FLUSH: begin
           if (!o1_valid) em_state <= EM_TAIL;
@@ -481,7 +486,7 @@ module lst_dedup
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (em_head),
-        .step_valid(em_state == EM_RANK),
+        .step_valid((em_state == EM_RANK) && step_live),
         .step      (IW'(step)),
         .valid     (em_valid),
         .eligible  (eligible),
@@ -521,7 +526,7 @@ module lst_dedup
       o1_valid <= 1'b0;
       o2_valid <= 1'b0;
     end else begin
-      o1_valid <= em_out;
+      o1_valid <= em_out && step_live;
       o2_valid <= o1_valid;
     end
   end

@@ -442,16 +442,17 @@ module tb_dedup;
   endtask
 
   // MONITOR
-  // Emission bound: the header leaves at most 4 cycles after the event's
-  // last END marker, or 2 after the previous trailer if that is later, and
-  // the trailer 2n + 5 cycles after the header with n candidates stored
-  // (n + 3 without duplicate removal).
+  // Emission timing: the header leaves 4 cycles after the event's last END
+  // marker, or 2 after the previous trailer if that is later, and the
+  // trailer 2n + 5 cycles after the header with n candidates stored (n + 3
+  // without duplicate removal), empty events included.
   int ends_in[DUTS];  // END markers taken since the last complete event
   int ready_q[DUTS][$];  // per event, cycle from which the header may leave
   int head_cycle[DUTS];
   int last_trailer[DUTS];
   int longest[DUTS];  // header to trailer, at the most candidates seen
   int longest_cands[DUTS];
+  int empty_seen[DUTS];  // trailers of events with no candidate stored
 
   function automatic int emission_bound(input int dut, input int n);
     return (dut == 0) ? 2 * n + 5 : n + 3;
@@ -464,6 +465,7 @@ module tb_dedup;
       last_trailer[d] = -100;
       longest[d] = 0;
       longest_cands[d] = -1;
+      empty_seen[d] = 0;
     end
   end
 
@@ -490,16 +492,17 @@ module tb_dedup;
           head_cycle[d] = tally.cycle;
           ready = (ready_q[d].size() != 0) ? ready_q[d].pop_front() : 0;
           if (last_trailer[d] + 2 > ready) ready = last_trailer[d] + 2;
-          tally.check(tally.cycle <= ready, $sformatf(
-                      "build %0d: header %0d cycles late", d, tally.cycle - ready));
+          tally.check(tally.cycle == ready, $sformatf(
+                      "build %0d: header %0d cycles after its time", d, tally.cycle - ready));
         end
         if (ev_emitted[d]) begin
           int n;
           int took;
           n = int'(out[d].mark.cands);
           took = tally.cycle - head_cycle[d];
-          tally.check(took <= emission_bound(d, n), $sformatf(
+          tally.check(took == emission_bound(d, n), $sformatf(
                       "build %0d: %0d candidates emitted in %0d cycles", d, n, took));
+          if (n == 0) empty_seen[d]++;
           if (n > longest_cands[d] || (n == longest_cands[d] && took > longest[d])) begin
             longest[d] = took;
             longest_cands[d] = n;
@@ -805,6 +808,23 @@ module tb_dedup;
     end
   endtask
 
+  // Events with no candidate, back to back and behind a light one
+  task automatic test_empty();
+    int seen_before[DUTS];
+    for (int d = 0; d < DUTS; d++) seen_before[d] = empty_seen[d];
+    for (int k = 0; k < 4; k++) begin
+      event_c ev;
+      ev = new_event(dup_now, 1);
+      if (k == 2) ev.cands[1].push_back(new_cand(1'b1, 0, 3));
+      launch(ev);
+    end
+    drain("empty events");
+    for (int d = 0; d < DUTS; d++) begin
+      tally.check(empty_seen[d] - seen_before[d] == 3, $sformatf(
+                  "build %0d: %0d of 3 empty events timed", d, empty_seen[d] - seen_before[d]));
+    end
+  endtask
+
   // One event at the candidate cap in both builds
   task automatic test_cap_emission();
     event_c ev;
@@ -836,6 +856,7 @@ module tb_dedup;
     test_prefix();
     test_overflow();
     test_latch();
+    test_empty();
     test_cap_emission();
     source.gap_percent = 30;
     test_random(150);
