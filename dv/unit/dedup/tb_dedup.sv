@@ -825,6 +825,31 @@ module tb_dedup;
     end
   endtask
 
+  // A commit with nothing in flight applies at once
+  task automatic test_force();
+    event_c ev;
+    lst_cand_t c;
+    version_now++;
+    dup_now = 1;
+    tab_shadow.dup_n = 3'(dup_now);
+    tab_shadow_version = ver_t'(version_now);
+    @(negedge clk);
+    tab_force = 1'b1;
+    @(negedge clk);
+    tab_force = 1'b0;
+    tally.check(tab_version[0] == ver_t'(version_now) && tab_version[1] == ver_t'(version_now),
+                "force: the table version follows at once");
+    ev = new_event(1, 1);
+    c  = with_ids(new_cand(1'b0, 0, 4), 0);
+    ev.cands[0].push_back(c);
+    c.id[5] = 7'd99;
+    c.chi2  = 9;
+    ev.cands[1].push_back(c);
+    launch(ev);
+    tally.check(ev.kept == 1, "force: model keeps one of two");
+    drain("forced table");
+  endtask
+
   // One event at the candidate cap in both builds
   task automatic test_cap_emission();
     event_c ev;
@@ -857,6 +882,7 @@ module tb_dedup;
     test_overflow();
     test_latch();
     test_empty();
+    test_force();
     test_cap_emission();
     source.gap_percent = 30;
     test_random(150);
