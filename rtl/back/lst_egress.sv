@@ -240,7 +240,9 @@ module lst_egress
   end
 
   assign m_tdata = bank_rdata[out_word];
-  assign m_tlast = (out_word == '0) && (m_tdata[63:61] == OUT_TRAILER);
+  // The row RAM is never reset, so TLAST is qualified by TVALID to leave
+  // reset known.
+  assign m_tlast = m_tvalid && (out_word == '0) && (m_tdata[63:61] == OUT_TRAILER);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -251,6 +253,8 @@ module lst_egress
   ) && $stable(
       m_tlast
   ));
+  a_last_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tlast |-> m_tvalid);
   a_used_range :
   assert property (@(posedge clk) disable iff (!rst_n) used <= UW'(ROWS));
   a_trailer_reserved :
