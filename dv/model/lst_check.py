@@ -243,6 +243,8 @@ def check(case_path, outdir, build):
 def expected_counters_observed(model, compared, dropped):
     from lst_model import expected_counters
     counters = expected_counters(model)
+    if model.get("clears"):
+        return counters
 
     # After a full candidate buffer the snapshot holds the trailer's prefixes
     results = [r for r in model["results"] if not r.stalled]

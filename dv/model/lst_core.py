@@ -91,7 +91,8 @@ def ingest(words, versions, version_at, bins):
     layer_rejected = [None] * LAYERS
     buffers = [None, None]
     events = []
-    stats = {"frame_drops": 0, "window_drops": 0, "uncertain_counters": False}
+    stats = {"frame_drops": 0, "window_drops": 0, "uncertain_counters": False,
+             "frame_drop_cycles": [], "window_drop_cycles": []}
 
     for cycle, layer, word, label in words:
         kind = word >> 62
@@ -124,10 +125,12 @@ def ingest(words, versions, version_at, bins):
             else:
                 layer_rejected[layer] = tag
                 stats["frame_drops"] += 1
+                stats["frame_drop_cycles"].append(cycle)
             continue
 
         if event is None:
             stats["frame_drops"] += 1
+            stats["frame_drop_cycles"].append(cycle)
             continue
         if not event.owns:
             # The buffer went to a newer event; what the block counts for
@@ -148,11 +151,13 @@ def ingest(words, versions, version_at, bins):
         if not ing["phi_low"] <= phi <= ing["phi_high"]:
             event.window_drops += 1
             stats["window_drops"] += 1
+            stats["window_drop_cycles"].append(cycle)
             continue
         bin_ = (phi - ing["phi_low"]) >> ing["shift"]
         if bin_ >= bins:
             event.window_drops += 1
             stats["window_drops"] += 1
+            stats["window_drop_cycles"].append(cycle)
             continue
         if len(event.hits[layer]) >= HITS_MAX:
             event.truncated[layer] = 1

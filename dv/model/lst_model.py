@@ -15,8 +15,10 @@ import lst_core  # noqa: E402
 import lst_regs  # noqa: E402
 from lst_core import BUILD_DEFAULT, BUILD_MINIMAL  # noqa: E402
 
-# Cycles around a mid-stream commit in which no first header may fall,
-# because the APB access phase is one or two cycles after the op's cycle.
+# Cycles around a mid-stream commit in which no first header may fall, so
+# that an APB access that starts late cannot move the commit across a
+# header. A case with exact commits has the testbench fail every late access
+# instead, and binds each commit by the rule for a header in its own cycle.
 COMMIT_GUARD = 4
 
 
@@ -26,16 +28,19 @@ class Uncertain(Exception):
 
 # REGISTER OPERATIONS
 
-def run_ops(ops, build, events=None, results=None):
+def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None):
     """Expected response of every op and the version list.
 
     ops: dicts with cycle (None before the stream), op ("W" or "R"), addr,
-    data. Returns (lines, versions, bind_cycles): bind_cycles[v] is the
-    cycle after which first headers get version v.
+    data. frame_drops: cycles of the framing drops, for mid-stream reads of
+    TOT_FRAME_DROPS. Returns (lines, versions, bind_cycles, clears):
+    bind_cycles[v] is the cycle after which first headers get version v,
+    clears the cycles of mid-stream counter clears.
     """
     regs = lst_regs.RegisterModel(build)
     bind_cycles = [-1]
     lines = []
+    clears = []
     pending = None      # (bound event index or None, commit cycle)
 
     def protected_at(cycle):
@@ -64,6 +69,8 @@ def run_ops(ops, build, events=None, results=None):
             if addr == lst_regs.STATUS and pending is not None:
                 raise Uncertain("STATUS read while a commit is pending")
             err, data = regs.read(addr)
+            if cycle is not None and addr == lst_regs.COUNTER_ADDR["TOT_FRAME_DROPS"]:
+                data = frame_drop_total(frame_drops, clears, cycle)
             if err:
                 lines.append(f"{prefix}RE {addr:04X}")
             elif data is None:
@@ -76,24 +83,45 @@ def run_ops(ops, build, events=None, results=None):
         commit = addr == lst_regs.COMMIT and data & 1 and not regs.protected
         err = regs.write(addr, data)
         lines.append(f"{prefix}{'WE' if err else 'W'} {addr:04X} {data:08X}")
+        if addr == lst_regs.CTRL and data & 1 and not err and cycle is not None:
+            clears.append(cycle)
         if not commit:
             continue
         if cycle is None:
             bind_cycles.append(-1)
             continue
-        bind = cycle + 1
-        for event in events:
-            if abs(event.first_header - bind) <= COMMIT_GUARD:
-                raise Uncertain(f"commit at cycle {cycle} meets a first header")
+        if exact:
+            # a first header in the commit's own cycle keeps the old version
+            bind = cycle
+        else:
+            bind = cycle + 1
+            for event in events:
+                if abs(event.first_header - bind) <= COMMIT_GUARD:
+                    raise Uncertain(f"commit at cycle {cycle} meets a first header")
         bind_cycles.append(bind)
-        in_flight = [i for i, event in enumerate(events) if event.first_header < bind]
+        in_flight = [i for i, event in enumerate(events)
+                     if event.first_header < bind or exact and event.first_header == bind]
         if in_flight and results[in_flight[-1]].emit_hi + lst_core.SLACK >= cycle:
             later = [i for i, event in enumerate(events) if event.first_header > bind]
             pending = (later[0] if later else None, cycle)
             regs.pending = regs.protected = True
         elif in_flight and events[in_flight[-1]].first_header >= cycle - 2 * lst_core.SLACK:
             raise Uncertain(f"commit at cycle {cycle} may meet an event in flight")
-    return lines, regs.versions, bind_cycles
+    return lines, regs.versions, bind_cycles, clears
+
+
+def frame_drop_total(drops, clears, cycle):
+    """TOT_FRAME_DROPS as a read with its access phase in the given cycle
+    returns it. The total counts a drop one cycle after the drop, a clear
+    wins over an update in its own cycle, and a read returns the value of
+    the cycle before its access phase. So a read in cycle a sees the drops
+    of cycles up to a - 3 that are not older than the last clear up to
+    a - 2."""
+    if drops is None:
+        raise Uncertain(f"read of TOT_FRAME_DROPS at cycle {cycle} without a drop timeline")
+    seen = [k for k in clears if k <= cycle - 2]
+    since = max(seen) if seen else -1
+    return sum(1 for d in drops if since <= d <= cycle - 3)
 
 
 def version_lookup(bind_cycles):
@@ -119,12 +147,14 @@ def run_model(stimulus, build):
 
     # The framing does not depend on the tables, so a first pass under the
     # pre-stream tables gives the event times that the mid-stream ops need.
-    lines, versions, bind_cycles = run_ops(pre, build)
+    lines, versions, bind_cycles, clears = run_ops(pre, build)
     if mid:
-        events, _ = lst_core.ingest(words, versions, version_lookup(bind_cycles),
-                                    build["bins"])
+        events, stats = lst_core.ingest(words, versions, version_lookup(bind_cycles),
+                                        build["bins"])
         results = lst_core.process_events(events, versions, build, proc_bound)
-        lines, versions, bind_cycles = run_ops(pre + mid, build, events, results)
+        drops = None if stats["uncertain_counters"] else stats["frame_drop_cycles"]
+        lines, versions, bind_cycles, clears = run_ops(
+            pre + mid, build, events, results, stimulus.get("commit_exact", False), drops)
 
     events, ingest_stats = lst_core.ingest(words, versions, version_lookup(bind_cycles),
                                            build["bins"])
@@ -136,7 +166,7 @@ def run_model(stimulus, build):
         lst_core.egress_under_stall(results, int(tb["stall_at_first"]),
                                     int(tb.get("ready_pct", 100)) >= 100)
     return {"reg_lines": lines, "versions": versions, "events": events,
-            "results": results, "ingest": ingest_stats}
+            "results": results, "ingest": ingest_stats, "clears": clears}
 
 
 def expected_lines(results):
@@ -174,6 +204,8 @@ def expected_counters(model):
     tell them."""
     results = [r for r in model["results"] if not r.stalled]
     stats = model["ingest"]
+    if model.get("clears"):
+        return counters_after_clear(model, results)
     cuts_known = not any(r.cut_uncertain for r in results)
     counters = {
         "TOT_EVENTS": len(results),
@@ -231,6 +263,24 @@ def expected_counters(model):
             counters["EV_INFO"] = (event.tag | last.version << 8 | int(event.malformed) << 16
                                    | int(last.cut) << 17 | int(last.cand_full) << 18
                                    | int(any(event.truncated)) << 20)
+    return counters
+
+
+def counters_after_clear(model, results):
+    """Counters after a mid-stream clear: the drop totals count the drops
+    from the clear's cycle on, since a clear wins over an update in its own
+    cycle. Every other counter is known only when every event was out before
+    the clear, and is then 0."""
+    stats = model["ingest"]
+    last = max(model["clears"])
+    counters = {}
+    if not stats["uncertain_counters"]:
+        for name, key in (("TOT_FRAME_DROPS", "frame_drop_cycles"),
+                          ("TOT_WINDOW_DROPS", "window_drop_cycles")):
+            counters[name] = sum(1 for d in stats[key] if d >= last)
+    if all(r.emit_hi + lst_core.SLACK < last for r in results):
+        for name in lst_regs.COUNTERS.values():
+            counters.setdefault(name, 0)
     return counters
 
 

@@ -220,6 +220,33 @@ class Ingest(unittest.TestCase):
         self.assertIsNone(events[0].fill_cycle)
         self.assertEqual(events[0].cut_cycle, 100)
 
+    def test_headers_of_one_cycle_in_layer_order(self):
+        words = []
+        for layer in range(6):
+            words += [(0, layer, header_word(1), None), (1, layer, trailer_word(1), None)]
+        # tag 5 on layer 1 and tag 3 on layers 2 to 6 in one cycle, both buffer 1
+        words.append((10, 0, header_word(5), None))
+        for layer in range(1, 6):
+            words += [(10, layer, header_word(3), None), (11, layer, trailer_word(3), None)]
+        events, stats = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [1, 5])
+        self.assertEqual(stats["frame_drops"], 10)
+        # the older tag on layer 1 and the newer on layer 2: the newer cuts it
+        words = [(0, 0, header_word(3), None), (0, 1, header_word(5), None)]
+        events, _ = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [3, 5])
+        self.assertEqual(events[0].cut_cycle, 0)
+
+
+class CommitBinding(unittest.TestCase):
+    def test_commit_in_the_cycle_of_a_first_header(self):
+        stimulus = lst_cases.build_case({"kind": "commit_exact", "events": 4, "spacing": 800,
+                                         "commits": {"1": {"offset": -1}, "2": {"offset": 0}}})
+        model = lst_model.run_model(stimulus, lst_core.BUILD_DEFAULT)
+        # the commit one cycle before event 1 binds to it, the one in event
+        # 2's header cycle binds to event 3
+        self.assertEqual([r.version for r in model["results"]], [1, 2, 2, 3])
+
 
 class DuplicateRemoval(unittest.TestCase):
     def candidate(self, engine, seed, chi2, hits):
