@@ -731,6 +731,249 @@ def case_dense_cross(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), layer_event(1, layers, 0))
 
 
+# ENCODER LANES
+
+def lane_tables():
+    """Both engines with windows based at the seed bin and every map entry
+    covering four consecutive positions on both layers. With a hit on every
+    fourth bin of the bitmap layers, each road has one X and one Y hit, and
+    a seed hit in bin b fires min(64, 125 - b) + max(0, 64 - b) roads.
+    Projection table 0 reads the other engine's bitmap layer at the X hit's
+    bin and needs z equal to the X hit's z plus the seed hit's, so that
+    only a few roads give a candidate."""
+    tables = flat_tables()
+    for eng in tables["eng"]:
+        eng["align"] = [{"ratio": 16384, "offset": 0, "reverse": 0},
+                        {"ratio": 16384, "offset": 0, "reverse": 0}]
+        for e in range(64):
+            eng["map"][e] = {"first_x": e, "mask_x": 0xF, "first_y": e, "mask_y": 0xF,
+                             "neg": 1, "pos": 1}
+        # curvature = Y - X, phi0 = X, z0 = zX + zS, tan-lambda = zY - zS
+        eng["seed_coef"] = [[0, -4096, 4096], [0, 4096, 0], [4096, 4096, 0],
+                            [-4096, 0, 4096]]
+        eng["min_hits"] = 4
+        eng["proj"][0].update({"c_phi0": 4096, "c_z0": 4096, "win_phi": 0, "win_z": 0,
+                               "range": 0})
+        for proj in eng["proj"][1:]:
+            proj.update({"off_phi": 4000})
+    return tables
+
+
+def lane_grid(match_every, odd_z=100):
+    """Hits on every fourth bin of bins 0 to 124. Hit i has z = i where i is
+    a multiple of match_every and odd_z + i elsewhere, so the projection of
+    the other engine finds it only at those hits."""
+    return [(4 * i, i if i % match_every == 0 else odd_z + i) for i in range(32)]
+
+
+def lane_layers(seeds_a, seeds_b, match_every):
+    plain = [(4 * i, i) for i in range(32)]
+    return [plain, plain, list(seeds_a), lane_grid(match_every), plain, list(seeds_b)]
+
+
+def case_lane_stall(case, rng):
+    """Seed hits of 5 to 128 roads each, so that every encoder lane is busy
+    and the dispatcher stalls. Long seed hits come first, so the lanes
+    finish later seed hits before earlier ones. Candidates of different seed
+    hits share their X, Y and projected hits, so duplicate removal must rank
+    them by seed order, not by arrival."""
+    tables = lane_tables()
+    tables["dup_n"] = case.get("dup_n", 3)
+    words = []
+    for n, event in enumerate(case["events"]):
+        layers = lane_layers([tuple(s) for s in event["a"]], [tuple(s) for s in event["b"]],
+                             case.get("match_every", 4))
+        words += layer_event(1 + n, layers, n * case.get("spacing", 1500))
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+def table_diff_ops(old, new, cycle, step=4):
+    """Register writes that turn the shadow of old into new, one every step
+    cycles from cycle."""
+    before = dict(lst_regs.encode_tables(old))
+    ops = []
+    for addr, data in lst_regs.encode_tables(new):
+        if before.get(addr) != data:
+            ops.append({"op": "W", "addr": addr, "data": data, "cycle": cycle})
+            cycle += step
+    return ops
+
+
+def case_lane_tail_switch(case, rng):
+    """A commit bound to the event behind one whose last seed hit fires all
+    128 roads, so that the next event is filled and waiting while a lane
+    still works on the old event's tail. The new tables change the seed
+    coefficients, the R-z filter, the map and the duplicate threshold, so a
+    tail candidate formed under them, or a next-event candidate formed
+    under the old ones, changes the output."""
+    old = lane_tables()
+    old["dup_n"] = 3
+    new = copy.deepcopy(old)
+    for eng in new["eng"]:
+        eng["seed_coef"][0] = [0, -8192, 4096]
+        eng["seed_coef"][3] = [-4096, 4096, 0]
+        eng["rz_drx"], eng["rz_dry"], eng["rz_tol"] = 0, 1, 20
+        for e in range(0, 64, 2):
+            eng["map"][e]["neg"] = 0
+    new["dup_n"] = 2
+    match = case.get("match_every", 4)
+    period = case.get("period", 600)
+    words = []
+    heads = []
+    for n, event in enumerate(case["events"]):
+        layers = lane_layers([tuple(s) for s in event["a"]], [tuple(s) for s in event["b"]],
+                             match)
+        start = event.get("start", n * period)
+        heads.append(start)
+        words += layer_event(1 + n, layers, start)
+    ops = lst_gen.program_ops(old, None)
+    heavy = case["heavy"]
+    ops += table_diff_ops(old, new, heads[heavy - 1] + case.get("write_offset", 120))
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1,
+                "cycle": heads[heavy] + case.get("commit_offset", 20)})
+    return stimulus(old, ops, words)
+
+
+def case_dense_lanes(case, rng):
+    """Dense bins K-1 and K on layers 1, 2, 4 and 5 under many seed hits of
+    both engines, so that the N expand lanes of one engine and the
+    projection of the other read the same store banks in the same cycles.
+    Every road of every seed hit reads both bins, and both projection
+    tables of each engine read the other engine's dense bins for every
+    triplet. Projection table 0 keeps a hit only where its z equals the X
+    hit's z plus the seed hit's, so that seed hits with z 0 give a few
+    candidates and the others none."""
+    tables = flat_tables()
+    low = case.get("bin", 20)
+    for eng in tables["eng"]:
+        eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
+                        {"ratio": 0, "offset": 0, "reverse": 0}]
+        eng["map"][0] = {"first_x": low, "mask_x": 0b0011, "first_y": low, "mask_y": 0b0011,
+                         "neg": 0, "pos": 1}
+        # a subset of entry 0's bins, which the lane has read already
+        eng["map"][1] = {"first_x": low, "mask_x": 0b0001, "first_y": low + 1,
+                         "mask_y": 0b0001, "neg": 0, "pos": 1}
+        eng["seed_coef"] = [[0, -4096, 4096], [0, 4096, 0], [4096, 4096, 0],
+                            [-4096, 0, 4096]]
+        eng["min_hits"] = 4
+        eng["proj"][0].update({"c_phi0": 4096, "c_z0": 4096, "win_phi": 1, "win_z": 0,
+                               "range": 1})
+        eng["proj"][1].update({"c_phi0": 4096, "c_z0": 4096, "off_z": 1000, "win_phi": 1,
+                               "win_z": 0, "range": 1})
+        eng["proj"][2].update({"off_phi": 4000})
+    tables["dup_n"] = case.get("dup_n", 4)
+    per_bin = case.get("per_bin", 3)
+    words = []
+    for n, event in enumerate(case["events"]):
+        layers = []
+        for layer in range(LAYERS):
+            if layer == 2:
+                layers.append([(int(s[0]), int(s[1])) for s in event["a"]])
+                continue
+            if layer == 5:
+                layers.append([(int(s[0]), int(s[1])) for s in event["b"]])
+                continue
+            # z 0 to 2 per_bin - 1 on layers 1 and 2, steps of 10 on 4 and 5
+            step = 1 if layer < 3 else 10
+            hits = [(low + i // per_bin, step * i) for i in range(2 * per_bin)]
+            order = rng.permutation(len(hits))
+            layers.append([hits[i] for i in order])
+        words += layer_event(1 + n, layers, n * case.get("spacing", 5000))
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+# COMMIT AGAINST A FIRST HEADER
+
+def case_commit_exact(case, rng):
+    """Commits with their access phase one or two cycles before, in, or one
+    cycle after the cycle of an event's first header. A commit in the
+    header's own cycle, or after it, binds to the next event. Where the
+    other layers' headers follow the first by two cycles, a commit between
+    them also binds to the next event, with a new binning table that would
+    drop the layer 2 hit of the event it misses. Each commit also flips the
+    curvature coefficient, so the version shows in the tracks as well as in
+    the headers."""
+    tables = straight_tables()
+    spacing = case.get("spacing", 800)
+    stagger = case.get("stagger", 2)
+    commits = {int(n): c for n, c in case["commits"].items()}
+    basic = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []]
+    words = []
+    heads = []
+    for n in range(case["events"]):
+        start = n * spacing
+        heads.append(start)
+        late = stagger if commits.get(n, {}).get("stagger") else 0
+        for layer, hits in enumerate(basic):
+            t = start + (late if layer else 0)
+            event = layer_event(1 + n, [hits if k == layer else [] for k in range(LAYERS)], t)
+            words += [w for w in event if w[1] == layer]
+    ops = lst_gen.program_ops(tables, None)
+    current = tables
+    for n, commit in sorted(commits.items()):
+        new = copy.deepcopy(current)
+        curv = new["eng"][0]["seed_coef"][0]
+        curv[0] = -2048 if curv[0] == -4096 else -4096
+        new["ing"][1]["phi_high"] = commit.get("phi_high_2", 511)
+        ops += table_diff_ops(current, new, heads[n] - 300)
+        ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1,
+                    "cycle": heads[n] + commit["offset"]})
+        current = new
+    ops.append({"op": "R", "addr": lst_regs.STATUS, "cycle": case["events"] * spacing + 2000})
+    return stimulus(tables, ops, words, commit_exact=True)
+
+
+# HEADERS OF ONE CYCLE ON ONE BUFFER
+
+def case_header_race(case, rng):
+    """Headers of different tags for the same buffer on several layers in
+    one cycle, which the block takes in layer order. Each step lists the
+    layers and tags of one cycle; every layer not listed sends the first
+    tag of the step a few cycles later, so the winning event fills."""
+    tables = straight_tables()
+    basic = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []]
+    words = []
+
+    def send(layer, tag, start, full=True):
+        hits = basic[layer] if full else []
+        event = layer_event(tag, [hits if k == layer else [] for k in range(LAYERS)], start)
+        words.extend(w for w in event if w[1] == layer)
+
+    t = 0
+    for tag in case.get("lead", (1, 2)):
+        for layer in range(LAYERS):
+            send(layer, tag, t)
+        t += case.get("spacing", 400)
+    for step in case["steps"]:
+        listed = {int(layer) - 1: tag for layer, tag in step["headers"].items()}
+        for layer, tag in listed.items():
+            send(layer, tag, t)
+        for layer, tag in step.get("later", {}).items():
+            send(int(layer) - 1, tag, t + 50)
+        t += case.get("spacing", 400)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+# COUNTER UPDATES AGAINST READS AND CLEARS
+
+def case_counter_clear(case, rng):
+    """Framing drops from hit words outside any event, read and cleared in
+    the cycles around their updates. The total counts a drop one cycle after
+    it, a read returns the value of the cycle before its access phase, and a
+    clear wins over an update in its own cycle. One event before the first
+    clear gives every counter a value to clear."""
+    tables = straight_tables()
+    words = layer_event(1, [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []], 0)
+    for cycle in case["drops"]:
+        words.append((cycle, 0, hit_word(1, 5, 0), None))
+    ops = lst_gen.program_ops(tables, None)
+    for cycle in case["reads"]:
+        ops.append({"op": "R", "addr": lst_regs.COUNTER_ADDR["TOT_FRAME_DROPS"], "cycle": cycle})
+    for cycle in case["clears"]:
+        ops.append({"op": "W", "addr": lst_regs.CTRL, "data": 1, "cycle": cycle})
+    return stimulus(tables, ops, words)
+
+
 KINDS = {
     "straight_example": case_straight_example,
     "curved": case_curved,
@@ -748,6 +991,12 @@ KINDS = {
     "egress_full": case_egress_full,
     "dense_cross": case_dense_cross,
     "table_tail": case_table_tail,
+    "lane_stall": case_lane_stall,
+    "lane_tail_switch": case_lane_tail_switch,
+    "dense_lanes": case_dense_lanes,
+    "commit_exact": case_commit_exact,
+    "header_race": case_header_race,
+    "counter_clear": case_counter_clear,
 }
 
 
