@@ -132,8 +132,13 @@ module tb_perf_store
     input lst_rdrsp_t [READERS-1:0] rd_rsp
 );
 
+  localparam int unsigned WINDOW = 8;  // cycles in which readers count as meeting on a bank
+
   longint unsigned bank_hits[2];
   longint unsigned proc_cycles;
+  longint unsigned cycle;
+  longint unsigned served_at[2][READERS];  // cycle of the last hit, 0 for never
+  int unsigned met_max[2];  // most readers served by one bank within WINDOW cycles
 
   // Layer number from the instance path, g_layer[j] holds layer j+1
   function automatic int layer_number();
@@ -145,10 +150,24 @@ module tb_perf_store
   endfunction
 
   always @(posedge clk) begin
+    int unsigned met;
+    cycle++;
     if (rst_n) begin
       if (proc_valid) proc_cycles++;
       for (int r = 0; r < READERS; r++) begin
-        if (rd_rsp_valid[r] && rd_rsp_ready[r]) bank_hits[rd_rsp[r].hit.bin[0]]++;
+        if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
+          bank_hits[rd_rsp[r].hit.bin[0]]++;
+          served_at[rd_rsp[r].hit.bin[0]][r] = cycle;
+        end
+      end
+
+      // Readers served by one bank within a few cycles were waiting on it together
+      for (int b = 0; b < 2; b++) begin
+        met = 0;
+        for (int r = 0; r < READERS; r++) begin
+          if (served_at[b][r] != 0 && served_at[b][r] + 64'(WINDOW) > cycle) met++;
+        end
+        if (met > met_max[b]) met_max[b] = met;
       end
     end
   end
@@ -159,6 +178,9 @@ module tb_perf_store
           "PERF store layer %0d: bank busy %0.3f (even bins), %0.3f (odd bins) of %0d processing cycles",
           layer_number(), real'(bank_hits[0]) / proc_cycles, real'(bank_hits[1]) / proc_cycles,
           proc_cycles);
+      $display(
+          "PERF store layer %0d: at most %0d (even bins), %0d (odd bins) of %0d readers served within %0d cycles",
+          layer_number(), met_max[0], met_max[1], READERS, WINDOW);
     end
   end
 

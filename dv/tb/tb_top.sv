@@ -12,7 +12,12 @@ module tb_top #(
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_SCRATCH = 16'h0014;
   localparam logic [15:0] ADDR_CTRL = 16'h0008;
+  localparam logic [15:0] ADDR_STATUS = 16'h000C;
+  localparam logic [15:0] ADDR_COMMIT = 16'h0010;
+  localparam logic [15:0] ADDR_FIT_CMD = 16'h0018;
+  localparam logic [15:0] ADDR_DUP_N = 16'h03D4;
   localparam longint PROBE_CYCLES = 2000;
+  localparam logic [1:0] HEADER_TYPE = 2'd1;
   localparam logic [31:0] ID_EXPECTED = 32'h4C535446;
   localparam logic [31:0] SCRATCH_PATTERN = 32'hA5C3_0F96;
 
@@ -55,6 +60,7 @@ module tb_top #(
   longint                          max_cycles;
   longint                          last_hit_cycle;
   bit                              run_over;
+  bit                              strict_ops;  // a late mid-stream access fails
 
   // An internal reset net can start low in a two-state simulation and then
   // never fall, so the flops behind it reset only at clock edges. The reset
@@ -172,6 +178,23 @@ module tb_top #(
     end
   end
 
+  // COMMIT AND HEADER ALIGNMENT
+  // A case that aims a commit at a header's cycle logs both as the block
+  // samples them, so the log shows the cycles that the model assumed
+  always @(posedge clk) begin
+    if (strict_ops && block_ready && stream_on) begin
+      if (psel && penable && pwrite && paddr == ADDR_COMMIT) begin
+        $display("INFO COMMIT write sampled in stream cycle %0d", stream_cycle);
+      end
+      for (int j = 0; j < LAYERS; j++) begin
+        if (s_hit_tvalid[j] && s_hit_tdata[j][63:62] == HEADER_TYPE) begin
+          $display("INFO layer %0d header tag %0d sampled in stream cycle %0d", j + 1,
+                   s_hit_tdata[j][35:28], stream_cycle);
+        end
+      end
+    end
+  end
+
   // WATCHDOG
   initial begin
     cycle = 0;
@@ -249,6 +272,9 @@ module tb_top #(
       if (current_cycle() + 2 > ops[i].cycle) begin
         $display("WARNING '%s' starts late, its access phase is in stream cycle %0d", ops[i].text,
                  current_cycle() + 2);
+
+        // A case that meets a header in a given cycle cannot take a late access
+        if (strict_ops) sb.note(1'b0, $sformatf("'%s' late", ops[i].text));
       end
       apb_check(ops[i]);
     end
@@ -330,6 +356,16 @@ module tb_top #(
     sb.note(refused, "SCRATCH write with a partial pstrb not refused");
     apb_read(ADDR_SCRATCH, rdata, ok);
     sb.note(ok && rdata == 32'h0, $sformatf("SCRATCH after refused write: %08h", rdata));
+
+    // A commit pending at the reset must be gone, and with it the protection
+    apb_read(ADDR_STATUS, rdata, ok);
+    sb.note(ok && rdata == 32'h0, $sformatf("STATUS after reset: %08h, ok %0b", rdata, ok));
+    apb_read(ADDR_FIT_CMD, rdata, ok);
+    sb.note(ok && rdata == 32'h0, $sformatf("FIT_CMD after reset: %08h, ok %0b", rdata, ok));
+    apb_read(ADDR_DUP_N, rdata, ok);
+    sb.note(ok && rdata == 32'h0, $sformatf("DUP_N after reset: %08h, ok %0b", rdata, ok));
+    apb_write(ADDR_DUP_N, 32'h0, 4'hF, refused);
+    sb.note(!refused, "table write after reset refused");
 
     // Probe event out, then back to the case
     probe_start = cycle;
@@ -462,6 +498,7 @@ module tb_top #(
     max_cycles = arg_int("max_cycles", 1000000);
     drain_cycles = arg_int("drain_cycles", 5000);
     reset_at = arg_int("reset_at", -1);
+    strict_ops = arg_int("strict_ops", 0) != 0;
 
     loaded = load_hits({dir, "/hits.txt"}, last_hit_cycle);
     loaded &= load_regs({dir, "/regs.txt"}, ops);
