@@ -841,13 +841,16 @@ def case_dense_lanes(case, rng):
     Every road of every seed hit reads both bins, and both projection
     tables of each engine read the other engine's dense bins for every
     triplet. Projection table 0 keeps a hit only where its z equals the X
-    hit's z plus the seed hit's, so that seed hits with z 0 give a few
-    candidates and the others none."""
+    hit's z plus the seed hit's, so that only a few seed hits give
+    candidates. Seed hits without a road ahead of one engine's others hold
+    its lanes back until the other engine's projection reads its bins."""
     tables = flat_tables()
     low = case.get("bin", 20)
+    # windows based at the seed bin less 100, so only seed hits in bin 100
+    # reach the dense bins and the others have no road
     for eng in tables["eng"]:
-        eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
-                        {"ratio": 0, "offset": 0, "reverse": 0}]
+        eng["align"] = [{"ratio": 16384, "offset": -100, "reverse": 0},
+                        {"ratio": 16384, "offset": -100, "reverse": 0}]
         eng["map"][0] = {"first_x": low, "mask_x": 0b0011, "first_y": low, "mask_y": 0b0011,
                          "neg": 0, "pos": 1}
         # a subset of entry 0's bins, which the lane has read already
