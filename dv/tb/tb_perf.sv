@@ -178,9 +178,11 @@ module tb_perf_store
           "PERF store layer %0d: bank busy %0.3f (even bins), %0.3f (odd bins) of %0d processing cycles",
           layer_number(), real'(bank_hits[0]) / proc_cycles, real'(bank_hits[1]) / proc_cycles,
           proc_cycles);
-      $display(
-          "PERF store layer %0d: at most %0d (even bins), %0d (odd bins) of %0d readers served within %0d cycles",
-          layer_number(), met_max[0], met_max[1], READERS, WINDOW);
+      if (READERS > 1) begin
+        $display(
+            "PERF store layer %0d: at most %0d (even bins), %0d (odd bins) of %0d readers served within %0d cycles",
+            layer_number(), met_max[0], met_max[1], READERS, WINDOW);
+      end
     end
   end
 
