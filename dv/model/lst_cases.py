@@ -835,10 +835,11 @@ def case_lane_tail_switch(case, rng):
 
 
 def case_dense_lanes(case, rng):
-    """Dense bins K-1 and K on layers 1, 2, 4 and 5 under many seed hits of
-    both engines, so that the N expand lanes of one engine and the
-    projection of the other read the same store banks in the same cycles.
-    Every road of every seed hit reads both bins, and both projection
+    """Dense bins on layers 1, 2, 4 and 5 under many seed hits of both
+    engines, so that the N expand lanes of one engine and the projection of
+    the other read the same store banks in the same cycles. Each of the
+    first `pairs` map entries reads its own pair of bins K-1 and K on both
+    layers, so a lane asks for new bins road after road, and both projection
     tables of each engine read the other engine's dense bins for every
     triplet. Projection table 0 keeps a hit only where its z equals the X
     hit's z plus the seed hit's, so that only a few seed hits give
@@ -848,14 +849,16 @@ def case_dense_lanes(case, rng):
     low = case.get("bin", 20)
     # windows based at the seed bin less 100, so only seed hits in bin 100
     # reach the dense bins and the others have no road
+    pairs = case.get("pairs", 1)
     for eng in tables["eng"]:
         eng["align"] = [{"ratio": 16384, "offset": -100, "reverse": 0},
                         {"ratio": 16384, "offset": -100, "reverse": 0}]
-        eng["map"][0] = {"first_x": low, "mask_x": 0b0011, "first_y": low, "mask_y": 0b0011,
-                         "neg": 0, "pos": 1}
+        for e in range(pairs):
+            eng["map"][e] = {"first_x": low + 2 * e, "mask_x": 0b0011,
+                             "first_y": low + 2 * e, "mask_y": 0b0011, "neg": 0, "pos": 1}
         # a subset of entry 0's bins, which the lane has read already
-        eng["map"][1] = {"first_x": low, "mask_x": 0b0001, "first_y": low + 1,
-                         "mask_y": 0b0001, "neg": 0, "pos": 1}
+        eng["map"][pairs] = {"first_x": low, "mask_x": 0b0001, "first_y": low + 1,
+                             "mask_y": 0b0001, "neg": 0, "pos": 1}
         eng["seed_coef"] = [[0, -4096, 4096], [0, 4096, 0], [4096, 4096, 0],
                             [-4096, 0, 4096]]
         eng["min_hits"] = 4
@@ -878,7 +881,7 @@ def case_dense_lanes(case, rng):
                 continue
             # z 0 to 2 per_bin - 1 on layers 1 and 2, steps of 10 on 4 and 5
             step = 1 if layer < 3 else 10
-            hits = [(low + i // per_bin, step * i) for i in range(2 * per_bin)]
+            hits = [(low + i // per_bin, step * i) for i in range(2 * pairs * per_bin)]
             order = rng.permutation(len(hits))
             layers.append([hits[i] for i in order])
         words += layer_event(1 + n, layers, n * case.get("spacing", 5000))
