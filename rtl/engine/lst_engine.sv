@@ -612,6 +612,21 @@ module lst_engine
     disp_take |-> coinc_ctx.seed.seed_idx < seed_total);
   a_merge_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_out_ready));
+  a_merge_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    merge_valid && !merge_ready |=> merge_valid);
+  a_align_in_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    align_in_valid && !align_in_ready |=> align_in_valid && $stable(
+      align_in
+  ));
+  // The END marker leaves only once nothing of its event is left in the
+  // loop, the lanes' outputs or the queues, so that the next start can
+  // switch the tables.
+  a_end_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == ST_END |-> !(pend_valid || hold_valid || align_out_valid || coinc_out_valid
+      || merge_valid || trip_valid || cand_valid || loop_arm || loop_on) && (lane_free == '1));
 `endif
 
 endmodule

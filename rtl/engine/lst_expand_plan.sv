@@ -402,14 +402,11 @@ module lst_expand_plan
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       rd_req_valid[l] |-> rd_req[l].rd_k && bitmap[BIN_IDX_W'(rd_req[l].bin)]
         && (!rd_req[l].rd_km1 || bitmap[BIN_IDX_W'(rd_req[l].bin - 1'b1)]));
-    // A bin read for the open seed hit stays marked until the seed hit ends
-    a_read_once :
+    // The two reads of one road name disjoint bins, the lower ones first
+    a_reads_apart :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-      plan_load && slot_valid && seed_open |=> (requested[l] & $past(
-        requested[l]
-    )) == $past(
-        requested[l]
-    ));
+      plan_valid && plan_req[l].count == 2'd2 |->
+        plan_req[l].req[1].bin - bin_t'(plan_req[l].req[1].rd_km1) > plan_req[l].req[0].bin);
     a_plan_reads :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       plan_valid |-> plan_req[l].count == plan.reads[l]

@@ -586,8 +586,16 @@ module lst_project
     out_valid && !out_ready |=> out_valid && $stable(
       out
   ));
-  a_done_one_item :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cand_emit && cand_drop));
+  // A layer result waits in its queue only while its triplet does
+  for (genvar k = 0; k < PROJ; k++) begin : g_join_check
+    a_result_has_trip :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) result_valid[k] |-> trip_q_valid);
+  end
+  a_in_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in
+  ));
 `endif
 
 endmodule
