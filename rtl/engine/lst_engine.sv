@@ -620,6 +620,8 @@ module lst_engine
     align_in_valid && !align_in_ready |=> align_in_valid && $stable(
       align_in
   ));
+  a_tab_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_IDLE |=> $stable(tab));
   // The END marker leaves only once nothing of its event is left in the
   // loop, the lanes' outputs or the queues, so that the next start can
   // switch the tables.
