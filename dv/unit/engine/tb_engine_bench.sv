@@ -197,6 +197,8 @@ module tb_engine_bench
 
   typedef struct {
     cand_list_t per_seed[HITS];
+    bit         last_cand[HITS];    // the seed hit's last item is a candidate
+    bit         noroad_seed[HITS];
     int         cands;
     int         halts;
     int         noroad;
@@ -204,7 +206,11 @@ module tb_engine_bench
   } event_model_t;
 
   function automatic void model_event(output event_model_t m);
-    foreach (m.per_seed[s]) m.per_seed[s].delete();
+    foreach (m.per_seed[s]) begin
+      m.per_seed[s].delete();
+      m.last_cand[s]   = 1'b0;
+      m.noroad_seed[s] = 1'b0;
+    end
     m.cands  = 0;
     m.halts  = 0;
     m.noroad = 0;
@@ -222,6 +228,7 @@ module tb_engine_bench
       end
       if (fired.size() == 0) m.noroad++;
       else m.halts += fired.size() - 1;
+      m.noroad_seed[s] = (fired.size() == 0);
       foreach (fired[i]) begin
         lst_road_t  road;
         trip_list_t trips;
@@ -234,36 +241,42 @@ module tb_engine_bench
         trips = expand_road(CFG, tab_shadow, road, lists[0], lists[1]);
         foreach (trips[t]) begin
           lst_cand_t c;
+          bit kept;
+          kept = 1'b0;
           if (!trips[t].none) begin
-            if (project_triplet(
-                    CFG, tab_shadow, ENGINE, trips[t], '{lists[2], lists[3], lists[4]}, c
-                )) begin
+            kept = project_triplet(CFG, tab_shadow, ENGINE, trips[t],
+                                   '{lists[2], lists[3], lists[4]}, c);
+            if (kept) begin
               m.per_seed[s].push_back(c);
               m.cands++;
             end else begin
               m.drops++;
             end
           end
+          m.last_cand[s] = kept;
         end
       end
     end
   endfunction
 
   // SCOREBOARD
-  lst_item_t items                                                                  [$];
-  int        done_seen;
-  int        minhit_seen;
-  int        first_read;
-  int        last_read;
-  int        end_cycle;
-  int        activity;  // last cycle with a seed read, an output item or an ev_done
-  int        take_first;
-  int        take_last;
-  int        take_count;
-  int        take_order_errors;
-  int        reordered;  // candidates out after one of a later seed hit, all events
-  bit        end_offered;
-  bit        cut_applied;  // a cut came before the engine offered its END
+  lst_item_t items[$];
+  int done_seen;
+  int minhit_seen;
+  int first_read;
+  int last_read;
+  int end_cycle;
+  int activity;  // last cycle with a seed read, an output item or an ev_done
+  int take_first;
+  int take_last;
+  int take_count;
+  int take_cycle[HITS];  // dispatch cycle of each seed hit, -1 before
+  int item_cycle[$];  // cycle in which each item left
+  int cut_cycle;
+  int take_order_errors;
+  int reordered;  // candidates out after one of a later seed hit, all events
+  bit end_offered;
+  bit cut_applied;  // a cut came before the engine offered its END
 
   // The dispatch handshake is watched inside the engine, because the loop
   // counter is defined by it. Seed hits must leave coinc in loop order.
@@ -273,11 +286,18 @@ module tb_engine_bench
         if (take_first < 0) take_first = cycle;
         take_last = cycle;
         if (int'(u_dut.coinc_ctx.seed.seed_idx) != take_count) take_order_errors++;
+        if (int'(u_dut.coinc_ctx.seed.seed_idx) < HITS) begin
+          take_cycle[int'(u_dut.coinc_ctx.seed.seed_idx)] = cycle;
+        end
         take_count++;
       end
       if (ev_cut && !end_offered && !(out_valid && out.kind == ITEM_END)) cut_applied = 1'b1;
       if (out_valid && out.kind == ITEM_END) end_offered = 1'b1;
-      if (out_valid && out_ready) items.push_back(out);
+      if (ev_cut && cut_cycle < 0) cut_cycle = cycle;
+      if (out_valid && out_ready) begin
+        items.push_back(out);
+        item_cycle.push_back(cycle);
+      end
       if (ev_done) done_seen++;
       if (minhit_drop) minhit_seen++;
       if (seed_rd_en && first_read < 0) first_read = cycle;
@@ -389,6 +409,9 @@ module tb_engine_bench
     ev_ctx.cut = early_cut;
     if (new_tables) tab_shadow_version = ev_ctx.version;
     items.delete();
+    item_cycle.delete();
+    foreach (take_cycle[s]) take_cycle[s] = -1;
+    cut_cycle = -1;
     first_read = -1;
     last_read = -1;
     take_first = -1;
@@ -552,13 +575,19 @@ module tb_engine_bench
   // seed hit under the reported prefix must be complete. A cut that comes
   // after the engine has offered its END leaves the event whole.
   task automatic cut_event(input string name, input int seeds, input int layer_hits,
-                           input int after);
+                           input int after, input bit exact = 1'b0);
     event_model_t m;
     lst_mark_t mark;
     int n;
     int prefix;
+    int least;
     int out_count[HITS];
     random_tab();
+    // Every triplet becomes a candidate, so every seed hit's end is seen
+    if (exact) begin
+      tab_shadow.rz.tol   = '1;
+      tab_shadow.min_hits = 3'd3;
+    end
     load_event(seeds, layer_hits);
     model_event(m);
     start_event(1'b0, 1'b0, 1'b1);
@@ -588,9 +617,50 @@ module tb_engine_bench
     end
     check(prefix <= int'(mark.seeds[ENGINE]), $sformatf(
           "%s: prefix %0d, seeds read %0d", name, prefix, mark.seeds[ENGINE]));
-    $display("engine %0d %s: cut after %0d cycles, prefix %0d of %0d, %0d of %0d candidates",
-             ENGINE, name, after, prefix, seeds, n, m.cands);
+    least = cut_applied ? complete_at_cut(m, seeds) : seeds;
+    if (exact)
+      check(prefix == least, $sformatf("%s: prefix %0d, expected %0d", name, prefix, least));
+    check(prefix >= least, $sformatf(
+          "%s: prefix %0d, but the first %0d seed hits had left the engine by the cut",
+          name,
+          prefix,
+          least
+          ));
+    $display(
+        "engine %0d %s: cut after %0d cycles, prefix %0d of %0d (at least %0d), %0d of %0d candidates",
+        ENGINE, name, after, prefix, seeds, least, n, m.cands);
   endtask
+
+  // Leading seed hits seen to be complete in the cycle of the cut, or
+  // before. A seed hit without a road is complete once dispatched, and one
+  // whose last item is a candidate once that candidate is out. Any other
+  // seed hit ends its last item unseen, so the count stops there.
+  function automatic int complete_at_cut(input event_model_t m, input int seeds);
+    int seen[HITS];
+    int last_cycle[HITS];
+    foreach (seen[s]) begin
+      seen[s] = 0;
+      last_cycle[s] = -1;
+    end
+    for (int i = 1; i + 1 < items.size(); i++) begin
+      int s;
+      s = int'(items[i].cand.seed_idx);
+      if (s >= HITS) continue;
+      seen[s]++;
+      last_cycle[s] = item_cycle[i];
+    end
+    for (int s = 0; s < seeds; s++) begin
+      bit complete;
+      if (m.noroad_seed[s]) begin
+        complete = (take_cycle[s] >= 0) && (take_cycle[s] <= cut_cycle);
+      end else begin
+        complete = m.last_cand[s] && (seen[s] == m.per_seed[s].size())
+            && (last_cycle[s] >= 0) && (last_cycle[s] <= cut_cycle);
+      end
+      if (!complete) return s;
+    end
+    return seeds;
+  endfunction
 
   // Cut while the START item waits for the next stage
   task automatic cut_in_start(input string name);
@@ -668,6 +738,8 @@ module tb_engine_bench
     for (int i = 0; i < 4; i++) cut_event($sformatf("cut_busy_%0d", i), 60, 80, random_int(5, 120));
     for (int i = 0; i < 8; i++)
     cut_event($sformatf("cut_light_%0d", i), 90, 16, random_int(5, 160));
+    for (int i = 0; i < 8; i++)
+    cut_event($sformatf("cut_exact_%0d", i), 90, 24, random_int(5, 200), 1'b1);
     full_event("after_cut", 30, 60);
     cut_in_start("cut_in_start");
     full_event("after_cut_in_start", 30, 60);
