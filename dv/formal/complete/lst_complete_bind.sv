@@ -1,7 +1,15 @@
-// Completion checkers bound into both engines and the event sequencer.
+// Completion checkers bound into both engines, the event sequencer and duplicate removal.
 bind lst_engine lst_engine_complete_check #(.CFG(CFG)) u_complete_check (.*);
 
-bind lst_evseq lst_evseq_complete_check u_complete_check (
+// The emission bound E counts from the cycle after the later ev_done. The
+// fitter hands the end marker to dedup 17 cycles after ev_done (none without
+// the fitter), the header leaves 4 cycles later and the trailer 2n + 5
+// cycles after the header (n + 3 without duplicate removal), with n at the
+// candidate cap. That is 281 cycles in the default build.
+bind lst_evseq lst_evseq_complete_check #(
+    .EMIT_BOUND((CFG.fit_en ? 16 + 4 : 4 - 1)
+        + (CFG.dedup_en ? 2 * CFG.cand_count + 5 : CFG.cand_count + 3))
+) u_complete_check (
     .clk(clk),
     .rst_n(rst_n),
     .ev_start(ev_start),
@@ -15,3 +23,8 @@ bind lst_evseq lst_evseq_complete_check u_complete_check (
       owner_q[1].owned && (&owner_q[1].closed), owner_q[0].owned && (&owner_q[0].closed)
     })
 );
+
+bind lst_dedup lst_dedup_emit_check #(
+    .CFG   (CFG),
+    .item_t(item_t)
+) u_emit_check (.*);

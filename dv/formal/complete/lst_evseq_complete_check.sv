@@ -112,6 +112,11 @@ module lst_evseq_complete_check
       waiting[b] |-> wait_age[b] < count_t'(START_BOUND));
   end
 
+  // Emission keeps the bound that the start bounds rest on
+  a_emitted_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    emit_may && !ev_emitted |-> emit_age < count_t'(EMIT_BOUND));
+
   a_queue_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE);
 

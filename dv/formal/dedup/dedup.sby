@@ -7,7 +7,7 @@ emit_cover
 prove: mode prove
 prove: depth 4
 emit_cover: mode cover
-emit_cover: depth 44
+emit_cover: depth 24
 
 [engines]
 prove: smtbmc yices

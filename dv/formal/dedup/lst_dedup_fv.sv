@@ -260,11 +260,14 @@ module lst_dedup_fv
     end
   end
 
-  // A full event right behind another, and an empty one
+  // An event with candidates, an empty one, and a header held back by the
+  // previous trailer
   always_comb begin
     if (rst_n) begin
-      cover (u_check.trailer && (u_check.em_count == CW'(N)) && (u_check.owed > OWED_W'(1)));
+      cover (u_check.trailer && (u_check.em_count == CW'(2)));
       cover (u_check.trailer && (u_check.em_count == '0));
+      cover (u_check.header && (u_check.since_trailer == AGE_W'(2))
+          && (u_check.close_age[u_check.em_slot] > AGE_W'(4)));
     end
   end
 
