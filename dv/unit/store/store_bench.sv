@@ -352,7 +352,9 @@ module store_bench
   longint req_first[READERS];  // first accepted request
   longint requests_done[READERS];
   longint bank_hits[2];  // responses by bin parity
-  longint window_first;  // first request and last response of any reader
+  // The busy window opens at the first hit, not the first request, so that
+  // the fixed request latency does not count against a short burst
+  longint window_first;  // first and last response of any reader
   longint window_final;
   longint checked_hits;
   longint checked_requests;
@@ -427,6 +429,7 @@ module store_bench
           if (rsp_hits[r] == 0) rsp_first[r] = cycle;
           rsp_final[r] = cycle;
           rsp_hits[r]++;
+          if (window_first < 0) window_first = cycle;
           window_final = cycle;
           bank_hits[rd_rsp[r].hit.bin[0]]++;
           if (rd_rsp[r].last) requests_done[r]++;
@@ -440,7 +443,6 @@ module store_bench
         end else if (rd_req_valid[r] && rd_req_ready[r]) begin
           automatic expect_list_t more = expect_request(proc_buf, rd_req[r]);
           if (req_first[r] < 0) req_first[r] = cycle;
-          if (window_first < 0) window_first = cycle;
           foreach (more[i]) expect_q[r].push_back(more[i]);
         end
 
