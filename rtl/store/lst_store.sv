@@ -49,6 +49,41 @@ module lst_store
   typedef logic [BW-1:0] bin_index_t;
   typedef logic [BW-2:0] row_t;  // bin inside its parity bank
 
+  // Head and count-1 of a bank's bins sit in one 1R1W RAM per buffer. At the
+  // macro's depth of 128 rows a row carries the bins that do not fit, and its
+  // width is padded to the macro's so that the wrapper places the macro.
+  localparam int unsigned ENTRY_W = 2 * IW;
+  localparam int unsigned MACRO_ROWS = 128;
+  localparam int unsigned PER_ROW = (BANK_BINS > MACRO_ROWS) ? BANK_BINS / MACRO_ROWS : 1;
+  localparam int unsigned SLOT_SHIFT = $clog2(PER_ROW);
+  localparam int unsigned SLOT_W = (PER_ROW > 1) ? SLOT_SHIFT : 1;
+  localparam int unsigned TAB_ROWS = BANK_BINS / PER_ROW;
+  localparam int unsigned TAB_AW = $clog2(TAB_ROWS);
+  localparam int unsigned TAB_USED = PER_ROW * ENTRY_W;
+  localparam int unsigned TAB_W =
+      ((TAB_ROWS == MACRO_ROWS) && (TAB_USED <= WORD_W)) ? WORD_W : TAB_USED;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [TAB_AW-1:0] tab_addr_t;
+
+  typedef struct packed {
+    index_t head;
+    index_t remain;  // count-1
+  } entry_t;
+
+  typedef logic [TAB_W-1:0] tab_word_t;
+
+  function automatic tab_addr_t tab_addr(input row_t row);
+    return tab_addr_t'(row >> SLOT_SHIFT);
+  endfunction
+
+  function automatic slot_t tab_slot(input row_t row);
+    return slot_t'(row & row_t'(PER_ROW - 1));
+  endfunction
+
+  function automatic entry_t tab_entry(input tab_word_t word, input slot_t slot);
+    return entry_t'(word[32'(slot)*ENTRY_W+:ENTRY_W]);
+  endfunction
+
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
     hit_id_t            next;
@@ -59,43 +94,23 @@ module lst_store
   bin_index_t fill_bin;
   logic fill_bank;
   row_t fill_row;
-  index_t fill_id;
   logic [1:0] clear_now;
   logic [1:0] fill_now;
   logic fill_first;  // first hit of its bin since the clear
-  index_t fill_head;
-  index_t fill_remain;
-  word_t fill_word;
 
   logic [1:0][BINS-1:0] bitmap_q;
   cnt_t [1:0] hits_q;
 
-  // per buffer, parity bank and row
-  index_t head_q[2][2][BANK_BINS];
-  index_t remain_tab[2][2][BANK_BINS];  // count-1
-
   assign fill_bin  = bin_index_t'(fill.bin);
   assign fill_bank = fill_bin[0];
   assign fill_row  = fill_bin[BW-1:1];
-  assign fill_id   = index_t'(fill.id);
 
   for (genvar b = 0; b < 2; b++) begin : g_role
     assign clear_now[b] = clear_valid && (clear_buf == 1'(b));
     assign fill_now[b]  = fill_valid && (fill.buf_sel == 1'(b));
   end
 
-  assign fill_first  = clear_now[fill.buf_sel] || !bitmap_q[fill.buf_sel][fill_bin];
-  assign fill_head   = head_q[fill.buf_sel][fill_bank][fill_row];
-  assign fill_remain = remain_tab[fill.buf_sel][fill_bank][fill_row];
-
-  always_comb begin
-    fill_word         = '0;
-    fill_word.next    = hit_id_t'(fill_head);
-    fill_word.hit.id  = fill.id;
-    fill_word.hit.bin = fill.bin;
-    fill_word.hit.phi = fill.phi;
-    fill_word.hit.z   = fill.z;
-  end
+  assign fill_first = clear_now[fill.buf_sel] || !bitmap_q[fill.buf_sel][fill_bin];
 
   // BITMAPS AND HIT COUNTS
   // A clear and a fill of one buffer in one cycle keep the new hit.
@@ -116,17 +131,80 @@ module lst_store
     end
   end
 
-  // Head and count-1 mean something only where the bitmap bit is set, so
-  // they are left without reset and a clear never touches them.
-  always_ff @(posedge clk) begin
-    if (fill_valid) begin
-      head_q[fill.buf_sel][fill_bank][fill_row]     <= fill_id;
-      remain_tab[fill.buf_sel][fill_bank][fill_row] <= fill_first ? '0 : fill_remain + 1'b1;
+  assign bitmap = bitmap_q[proc_buf];
+  assign count  = hits_q[proc_buf];
+
+  // FILL WRITE STAGE
+  // A fill reads its bin's table row in its own cycle and writes the row and
+  // the hit word in the next. A row written in the cycle of the read is taken
+  // from the last write instead, because the RAM still returns the old row.
+  logic                  stage_valid_q;
+  lst_fill_t             stage_q;
+  logic                  stage_first_q;
+  bin_index_t            stage_bin;
+  logic                  stage_bank;
+  row_t                  stage_row;
+  tab_addr_t             stage_addr;
+  logic                  write_valid_q;
+  logic                  write_buf_q;
+  logic                  write_bank_q;
+  tab_addr_t             write_addr_q;
+  tab_word_t             write_row_q;
+  logic                  stage_forward;
+  tab_word_t             stage_old_row;
+  entry_t                stage_old;
+  entry_t                stage_new;
+  tab_word_t             stage_row_data;
+  word_t                 stage_word;
+  tab_word_t  [1:0][1:0] tab_rdata;  // per buffer and bank
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= fill_valid;
+      write_valid_q <= stage_valid_q;
     end
   end
 
-  assign bitmap = bitmap_q[proc_buf];
-  assign count  = hits_q[proc_buf];
+  always_ff @(posedge clk) begin
+    if (fill_valid) begin
+      stage_q       <= fill;
+      stage_first_q <= fill_first;
+    end
+    if (stage_valid_q) begin
+      write_buf_q  <= stage_q.buf_sel;
+      write_bank_q <= stage_bank;
+      write_addr_q <= stage_addr;
+      write_row_q  <= stage_row_data;
+    end
+  end
+
+  assign stage_bin = bin_index_t'(stage_q.bin);
+  assign stage_bank = stage_bin[0];
+  assign stage_row = stage_bin[BW-1:1];
+  assign stage_addr = tab_addr(stage_row);
+  assign stage_forward = write_valid_q && (write_buf_q == stage_q.buf_sel)
+                      && (write_bank_q == stage_bank) && (write_addr_q == stage_addr);
+  assign stage_old_row = stage_forward ? write_row_q : tab_rdata[stage_q.buf_sel][stage_bank];
+  assign stage_old = tab_entry(stage_old_row, tab_slot(stage_row));
+  assign stage_new.head = index_t'(stage_q.id);
+  assign stage_new.remain = stage_first_q ? '0 : stage_old.remain + 1'b1;
+
+  always_comb begin
+    stage_row_data = stage_old_row;
+    stage_row_data[32'(tab_slot(stage_row))*ENTRY_W+:ENTRY_W] = stage_new;
+  end
+
+  always_comb begin
+    stage_word         = '0;
+    stage_word.next    = hit_id_t'(stage_old.head);
+    stage_word.hit.id  = stage_q.id;
+    stage_word.hit.bin = stage_q.bin;
+    stage_word.hit.phi = stage_q.phi;
+    stage_word.hit.z   = stage_q.z;
+  end
 
   // READ SIDE SIGNALS
   logic [1:0] read_en;  // per bank
@@ -149,24 +227,31 @@ module lst_store
   row_t [1:0] lookup_at;  // row of each bank's lookup port
   index_t [1:0] lookup_head;
   index_t [1:0] lookup_remain;
+  logic [1:0] lookup_used;  // per bank
+  logic [1:0] lookup_buf_q;
+  slot_t [1:0] lookup_slot_q;
   logic [READERS-1:0][1:0] reader_req;
   logic [READERS-1:0][1:0] reader_grant;
   index_t [READERS-1:0][1:0] reader_addr;
   logic [READERS-1:0][1:0] reader_last;
   logic [READERS-1:0][1:0] fresh;
 
-  // HIT BANKS
+  // HIT BANKS AND TABLES
   // The fill writes one buffer while the readers use the other, so each
-  // one-port RAM has a single role at a time.
+  // one-port RAM and each table read port has a single role at a time.
   for (genvar b = 0; b < 2; b++) begin : g_buf
     for (genvar p = 0; p < 2; p++) begin : g_bank
-      logic   ram_write;
-      logic   ram_read;
-      index_t ram_addr;
+      logic      ram_write;
+      logic      ram_read;
+      index_t    ram_addr;
+      logic      tab_fill_read;
+      logic      tab_lookup_read;
+      tab_addr_t tab_read_addr;
+      logic      tab_write;
 
-      assign ram_write = fill_now[b] && (fill_bank == 1'(p));
+      assign ram_write = stage_valid_q && (stage_q.buf_sel == 1'(b)) && (stage_bank == 1'(p));
       assign ram_read  = read_en[p] && (proc_buf == 1'(b));
-      assign ram_addr  = ram_write ? fill_id : read_addr[p];
+      assign ram_addr  = ram_write ? index_t'(stage_q.id) : read_addr[p];
 
       lst_ram_sp #(
           .WIDTH(WORD_W),
@@ -176,8 +261,26 @@ module lst_store
           .en   (ram_write || ram_read),
           .we   (ram_write),
           .addr (ram_addr),
-          .wdata(fill_word),
+          .wdata(stage_word),
           .rdata(bank_rdata[b][p])
+      );
+
+      assign tab_fill_read = fill_now[b] && (fill_bank == 1'(p));
+      assign tab_lookup_read = lookup_used[p] && (proc_buf == 1'(b));
+      assign tab_read_addr = tab_fill_read ? tab_addr(fill_row) : tab_addr(lookup_at[p]);
+      assign tab_write = ram_write;
+
+      lst_ram_1r1w #(
+          .WIDTH(TAB_W),
+          .DEPTH(TAB_ROWS)
+      ) u_table (
+          .clk  (clk),
+          .re   (tab_fill_read || tab_lookup_read),
+          .raddr(tab_read_addr),
+          .rdata(tab_rdata[b][p]),
+          .we   (tab_write),
+          .waddr(stage_addr),
+          .wdata(stage_row_data)
       );
     end
   end
@@ -239,9 +342,28 @@ module lst_store
     end
   end
 
+  // The looked-up entry is on the table output in the next cycle, where the
+  // reader that won the port queues it as a chain.
   for (genvar p = 0; p < 2; p++) begin : g_lookup
-    assign lookup_head[p]   = head_q[proc_buf][p][lookup_at[p]];
-    assign lookup_remain[p] = remain_tab[proc_buf][p][lookup_at[p]];
+    entry_t lookup_entry;
+
+    always_comb begin
+      lookup_used[p] = 1'b0;
+      for (int r = 0; r < int'(READERS); r++) begin
+        lookup_used[p] = lookup_used[p] | (lookup_grant[r] && lookup_need[r][p]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lookup_used[p]) begin
+        lookup_buf_q[p]  <= proc_buf;
+        lookup_slot_q[p] <= tab_slot(lookup_at[p]);
+      end
+    end
+
+    assign lookup_entry     = tab_entry(tab_rdata[lookup_buf_q[p]][p], lookup_slot_q[p]);
+    assign lookup_head[p]   = lookup_entry.head;
+    assign lookup_remain[p] = lookup_entry.remain;
   end
 
   // BANK ARBITRATION AND CHAIN READS
@@ -334,6 +456,15 @@ module lst_store
   if (SEED_LIST) begin : g_seed
     word_t [1:0] seed_rdata;
     logic        seed_buf_q;
+    word_t       seed_word;
+
+    always_comb begin
+      seed_word         = '0;
+      seed_word.hit.id  = fill.id;
+      seed_word.hit.bin = fill.bin;
+      seed_word.hit.phi = fill.phi;
+      seed_word.hit.z   = fill.z;
+    end
 
     for (genvar b = 0; b < 2; b++) begin : g_buf
       logic   ram_write;
@@ -342,7 +473,7 @@ module lst_store
 
       assign ram_write = fill_now[b];
       assign ram_read  = seed_rd_en && (proc_buf == 1'(b));
-      assign ram_addr  = ram_write ? fill_id : index_t'(seed_rd_idx);
+      assign ram_addr  = ram_write ? index_t'(fill.id) : index_t'(seed_rd_idx);
 
       lst_ram_sp #(
           .WIDTH(WORD_W),
@@ -352,7 +483,7 @@ module lst_store
           .en   (ram_write || ram_read),
           .we   (ram_write),
           .addr (ram_addr),
-          .wdata(fill_word),
+          .wdata(seed_word),
           .rdata(seed_rdata[b])
       );
     end
@@ -468,11 +599,16 @@ module lst_store
     a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(bank_grant[p]));
     a_read_not_filled : assert property (@(posedge clk) disable iff (!rst_n)
-      read_en[p] && fill_valid |-> fill.buf_sel != proc_buf);
+      read_en[p] && stage_valid_q |-> stage_q.buf_sel != proc_buf);
+    a_lookup_not_filled : assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used[p] && fill_valid |-> fill.buf_sel != proc_buf);
   end
 
   a_fill_proc_excl : assert property (@(posedge clk) disable iff (!rst_n)
     !(fill_valid && proc_valid && (fill.buf_sel == proc_buf)));
+  // The write stage of a buffer's last fill ends before its processing starts
+  a_stage_proc_excl : assert property (@(posedge clk) disable iff (!rst_n)
+    !(stage_valid_q && proc_valid && (stage_q.buf_sel == proc_buf)));
   a_fill_bin : assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid |-> 32'(fill.bin) < BINS);
   a_fill_id : assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,7 +20,8 @@ module lst_store_reader
     input  logic rsp_ready,
     output rsp_t rsp,
 
-    // head and count-1 of the bins named by the queued request, per bank
+    // head and count-1 of the bins named by the queued request, per bank,
+    // returned in the cycle after the grant
     output logic [1:0]         lookup_need,   // banks of a request ready to dispatch
     input  logic               lookup_grant,  // the lookup ports it needs serve this reader
     output logic [1:0][BW-2:0] lookup_row,
@@ -39,8 +40,8 @@ module lst_store_reader
 );
 
   localparam int unsigned REQ_DEPTH = 4;
-  localparam int unsigned SEG_DEPTH = 4;  // covers the four-cycle request to response latency
-  localparam int unsigned CHAIN_DEPTH = 2;
+  localparam int unsigned SEG_DEPTH = 5;  // covers the four cycles from dispatch to response
+  localparam int unsigned CHAIN_DEPTH = 3;  // covers the lookup cycle
   localparam int unsigned DATA_DEPTH = 4;
   localparam int unsigned REQ_CW = $clog2(REQ_DEPTH + 1);
   localparam int unsigned SEG_CW = $clog2(SEG_DEPTH + 1);
@@ -69,6 +70,8 @@ module lst_store_reader
 
   req_t                    req_out;
   logic                    req_pending;
+  logic                    head_valid;  // a request waits in the queue or at the port
+  req_t                    head_req;
   logic                    req_pop;
   // fill levels of the request and segment queues are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,6 +92,7 @@ module lst_store_reader
   logic                    seg_pop;
 
   logic       [       1:0] chain_ready;
+  logic       [       1:0] lookup_wait_q;  // a granted lookup returns its chain
   logic       [       1:0] chain_valid;
   chain_t     [       1:0] chain_out;
   index_t     [       1:0] cur_remain;
@@ -101,7 +105,9 @@ module lst_store_reader
   logic                    out_take;
 
   // REQUEST QUEUE
-  // A request accepted in a flush cycle is dropped with the rest.
+  // A request accepted in a flush cycle is dropped with the rest. With the
+  // queue empty the port's request dispatches in its own cycle, so the table
+  // lookup cycle does not add to the request to response latency.
   lst_fifo #(
       .T    (req_t),
       .DEPTH(REQ_DEPTH)
@@ -109,7 +115,7 @@ module lst_store_reader
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (req_valid),
+      .in_valid (req_valid && !(dispatch && !req_pending)),
       .in_ready (req_ready),
       .in_data  (req),
       .out_valid(req_pending),
@@ -119,25 +125,38 @@ module lst_store_reader
   );
 
   // DISPATCH
-  // Bins K and K-1 always fall in different banks.
-  assign bin_k   = bin_index_t'(req_out.bin);
-  assign bin_km1 = bin_k - 1'b1;
+  // Bins K and K-1 always fall in different banks. A chain queue keeps room
+  // for the lookup still in flight.
+  assign head_valid = req_pending || req_valid;
+  assign head_req   = req_pending ? req_out : req;
+  assign bin_k      = bin_index_t'(head_req.bin);
+  assign bin_km1    = bin_k - 1'b1;
 
   for (genvar p = 0; p < 2; p++) begin : g_need
-    assign need[p] = (req_out.rd_k && (bin_k[0] == 1'(p)))
-                  || (req_out.rd_km1 && (bin_km1[0] == 1'(p)));
+    assign need[p] = (head_req.rd_k && (bin_k[0] == 1'(p)))
+                  || (head_req.rd_km1 && (bin_km1[0] == 1'(p)));
     assign lookup_row[p] = (bin_k[0] == 1'(p)) ? bin_k[BW-1:1] : bin_km1[BW-1:1];
   end
 
-  assign ready = req_pending && seg_ready
+  assign ready = head_valid && seg_ready
               && (!need[0] || chain_ready[0])
               && (!need[1] || chain_ready[1]);
   assign lookup_need = ready ? need : '0;
   assign dispatch = ready && lookup_grant;
-  assign req_pop = dispatch;
+  assign req_pop = dispatch && req_pending;
 
-  assign seg_in.first_bank = req_out.rd_km1 ? bin_km1[0] : bin_k[0];
-  assign seg_in.two_bins = req_out.rd_k && req_out.rd_km1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_wait_q <= '0;
+    end else if (flush) begin
+      lookup_wait_q <= '0;
+    end else begin
+      lookup_wait_q <= dispatch ? need : '0;
+    end
+  end
+
+  assign seg_in.first_bank = head_req.rd_km1 ? bin_km1[0] : bin_k[0];
+  assign seg_in.two_bins = head_req.rd_k && head_req.rd_km1;
   assign seg_push = dispatch && (need != '0);
 
   lst_fifo #(
@@ -159,13 +178,12 @@ module lst_store_reader
   // CHAINS PER BANK
   for (genvar p = 0; p < 2; p++) begin : g_chain
     chain_t                chain_in;
+    logic                  chain_room;
     logic                  chain_pop;
     logic                  started_q;
     index_t                pointer_q;
     index_t                remain_q;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic   [CHAIN_CW-1:0] chain_count;  // not needed
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic   [CHAIN_CW-1:0] chain_count;
     logic                  data_room;
     logic   [ DATA_CW-1:0] data_count;
     logic   [   DATA_CW:0] data_used;
@@ -181,8 +199,8 @@ module lst_store_reader
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (flush),
-        .in_valid (dispatch && need[p]),
-        .in_ready (chain_ready[p]),
+        .in_valid (lookup_wait_q[p]),
+        .in_ready (chain_room),
         .in_data  (chain_in),
         .out_valid(chain_valid[p]),
         .out_ready(chain_pop),
@@ -190,8 +208,11 @@ module lst_store_reader
         .count    (chain_count)
     );
 
+    assign chain_ready[p] = (CHAIN_CW + 1)'(chain_count) + (CHAIN_CW + 1)'(lookup_wait_q[p])
+                          < (CHAIN_CW + 1)'(CHAIN_DEPTH);
+
     assign cur_remain[p] = started_q ? remain_q : chain_out[p].remain;
-    assign read_last[p]  = (cur_remain[p] == '0);
+    assign read_last[p] = (cur_remain[p] == '0);
 
     always_comb begin
       if (!started_q) begin
@@ -282,12 +303,14 @@ module lst_store_reader
   a_lookup_ready : assert property (@(posedge clk) disable iff (!rst_n)
     lookup_grant |-> ready);
   a_request_named : assert property (@(posedge clk) disable iff (!rst_n)
-    req_pending |-> need != '0);
+    head_valid |-> need != '0);
   // verilog_format: on
 
   for (genvar p = 0; p < 2; p++) begin : g_check_bank
     a_data_room :
     assert property (@(posedge clk) disable iff (!rst_n) fresh[p] |-> g_chain[p].data_room);
+    a_chain_room :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_wait_q[p] |-> g_chain[p].chain_room);
   end
 `endif
 

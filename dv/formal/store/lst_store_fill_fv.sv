@@ -77,14 +77,25 @@ module lst_store_fill_fv
 
   // STATE OF THE STORE
   for (genvar b = 0; b < 2; b++) begin : g_buf
+    // A fill in its write stage is not in the RAMs yet
     for (genvar k = 0; k < BINS; k++) begin : g_bin
-      assign head_state[b][k]   = u_store.head_q[b][k%2][k/2];
-      assign remain_state[b][k] = u_store.remain_tab[b][k%2][k/2];
+      logic [2*IW-1:0] entry;
+
+      assign entry = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
+                      && (u_store.stage_bin == $clog2(
+          BINS
+      )'(k))) ? u_store.stage_new : u_store.g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
+      assign head_state[b][k] = entry[2*IW-1:IW];
+      assign remain_state[b][k] = entry[IW-1:0];
     end
     for (genvar i = 0; i < HITS; i++) begin : g_hit
-      assign word_state[b][0][i] = u_store.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
-      assign word_state[b][1][i] = u_store.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
-      assign seed_state[b][i]    = u_store.g_seed.g_buf[b].u_ram.g_flops.mem[i];
+      assign word_state[b][0][i] = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
+          && (u_store.stage_bank == 1'b0) && (u_store.stage_q.id == ID_W'(i))) ? u_store.stage_word
+          : u_store.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
+      assign word_state[b][1][i] = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
+          && (u_store.stage_bank == 1'b1) && (u_store.stage_q.id == ID_W'(i))) ? u_store.stage_word
+          : u_store.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
+      assign seed_state[b][i] = u_store.g_seed.g_buf[b].u_ram.g_flops.mem[i];
     end
   end
 
@@ -116,6 +127,24 @@ module lst_store_fill_fv
       .word_state  (word_state),
       .seed_state  (seed_state)
   );
+
+  // WRITE STAGE
+  // A fill in its write stage is the newest hit of its buffer
+  lst_hit_t stage_hit;
+  logic     stage_ok;
+
+  assign stage_hit = '{
+          id: u_store.stage_q.id,
+          bin: u_store.stage_q.bin,
+          phi: u_store.stage_q.phi,
+          z: u_store.stage_q.z
+      };
+  assign stage_ok = !u_store.stage_valid_q
+      || ((CNT_W'(u_store.stage_q.id) + 1'b1 == filled[u_store.stage_q.buf_sel])
+          && (hits[u_store.stage_q.buf_sel][IW'(u_store.stage_q.id)] == stage_hit));
+
+  a_stage :
+  assert property (@(posedge clk) !rst_n || stage_ok);
 
   // ENVIRONMENT
   // Readers and the processing buffer are left free, since nothing on the

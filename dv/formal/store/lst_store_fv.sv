@@ -23,7 +23,7 @@ module lst_store_fv
   localparam int unsigned HITS = CFG.hit_count;
   localparam int unsigned BW = $clog2(BINS);
   localparam int unsigned IW = $clog2(HITS);
-  localparam int unsigned DEPTH = 8;  // checker queue
+  localparam int unsigned DEPTH = 9;  // checker queue
   localparam int unsigned QW = $clog2(DEPTH + 1);
 
   logic                                               init_q = 1'b1;
@@ -90,13 +90,24 @@ module lst_store_fv
   );
 
   for (genvar b = 0; b < 2; b++) begin : g_buf
+    // A fill in its write stage is not in the RAMs yet
     for (genvar k = 0; k < BINS; k++) begin : g_bin
-      assign head_state[b][k]   = u_store.head_q[b][k%2][k/2];
-      assign remain_state[b][k] = u_store.remain_tab[b][k%2][k/2];
+      logic [2*IW-1:0] entry;
+
+      assign entry = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
+                      && (u_store.stage_bin == $clog2(
+          BINS
+      )'(k))) ? u_store.stage_new : u_store.g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
+      assign head_state[b][k] = entry[2*IW-1:IW];
+      assign remain_state[b][k] = entry[IW-1:0];
     end
     for (genvar i = 0; i < HITS; i++) begin : g_hit
-      assign word_state[b][0][i] = u_store.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
-      assign word_state[b][1][i] = u_store.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
+      assign word_state[b][0][i] = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
+          && (u_store.stage_bank == 1'b0) && (u_store.stage_q.id == ID_W'(i))) ? u_store.stage_word
+          : u_store.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
+      assign word_state[b][1][i] = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
+          && (u_store.stage_bank == 1'b1) && (u_store.stage_q.id == ID_W'(i))) ? u_store.stage_word
+          : u_store.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
     end
   end
 
@@ -115,6 +126,24 @@ module lst_store_fv
       .word_state  (word_state),
       .seed_state  ('0)
   );
+
+  // WRITE STAGE
+  // A fill in its write stage is the newest hit of its buffer
+  lst_hit_t stage_hit;
+  logic     stage_ok;
+
+  assign stage_hit = '{
+          id: u_store.stage_q.id,
+          bin: u_store.stage_q.bin,
+          phi: u_store.stage_q.phi,
+          z: u_store.stage_q.z
+      };
+  assign stage_ok = !u_store.stage_valid_q
+      || ((CNT_W'(u_store.stage_q.id) + 1'b1 == filled[u_store.stage_q.buf_sel])
+          && (hits[u_store.stage_q.buf_sel][IW'(u_store.stage_q.id)] == stage_hit));
+
+  a_stage :
+  assert property (@(posedge clk) !rst_n || stage_ok);
 
   // ORDER OF EVERY READER
   lst_store_check #(
@@ -165,6 +194,7 @@ module lst_store_fv
         .req_wr_ptr(u_store.g_reader[r].u_reader.u_req_fifo.wr_ptr),
         .req_count(u_store.g_reader[r].u_reader.u_req_fifo.count),
         .seg_mem({
+          u_store.g_reader[r].u_reader.u_seg_fifo.mem[4],
           u_store.g_reader[r].u_reader.u_seg_fifo.mem[3],
           u_store.g_reader[r].u_reader.u_seg_fifo.mem[2],
           u_store.g_reader[r].u_reader.u_seg_fifo.mem[1],
@@ -177,8 +207,10 @@ module lst_store_fv
         .dispatch(u_store.g_reader[r].u_reader.dispatch),
         .need(u_store.g_reader[r].u_reader.need),
         .chain_mem({
+          u_store.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[2],
           u_store.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[1],
           u_store.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[0],
+          u_store.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[2],
           u_store.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[1],
           u_store.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[0]
         }),
@@ -193,6 +225,14 @@ module lst_store_fv
         .chain_count({
           u_store.g_reader[r].u_reader.g_chain[1].u_chain_fifo.count,
           u_store.g_reader[r].u_reader.g_chain[0].u_chain_fifo.count
+        }),
+        .lookup_wait(u_store.g_reader[r].u_reader.lookup_wait_q),
+        .lookup_buf(u_store.lookup_buf_q),
+        .lookup_entry({
+          u_store.g_reader[r].u_reader.lookup_head[1],
+          u_store.g_reader[r].u_reader.lookup_remain[1],
+          u_store.g_reader[r].u_reader.lookup_head[0],
+          u_store.g_reader[r].u_reader.lookup_remain[0]
         }),
         .started({
           u_store.g_reader[r].u_reader.g_chain[1].started_q,
@@ -278,7 +318,7 @@ module lst_store_fv
   logic [PARTS-1:0] part_ok;
   logic [PARTS-1:0] part_ok_q;
 
-  assign part_ok[0] = u_shadow.ok && u_shape.ok && proc_ok;
+  assign part_ok[0] = u_shadow.ok && u_shape.ok && stage_ok && proc_ok;
 
   for (genvar r = 0; r < READERS; r++) begin : g_part_ok
     assign part_ok[1+3*r] = u_check.reader_ok[r] && g_reader[r].u_inv.base_ok;
@@ -307,6 +347,10 @@ module lst_store_fv
   assume property (@(posedge clk) !fill_valid || (32'(fill.bin) < BINS));
   f_fill_other :
   assume property (@(posedge clk) !(fill_valid && proc_valid && (fill.buf_sel == proc_buf)));
+  // The write stage of a fill, one cycle after it, stays off the processing buffer too
+  f_stage_other :
+  assume property (@(posedge clk)
+    !(u_store.stage_valid_q && proc_valid && (u_store.stage_q.buf_sel == proc_buf)));
   f_clear_other :
   assume property (@(posedge clk) !(clear_valid && proc_valid && (clear_buf == proc_buf)));
   f_proc_held :

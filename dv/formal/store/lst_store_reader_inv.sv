@@ -13,9 +13,13 @@ module lst_store_reader_inv
     localparam int unsigned DATA_W  = $bits(lst_hit_t) + 1,
     // queue depths of lst_store_reader
     localparam int unsigned REQ_D   = 4,
-    localparam int unsigned SEG_D   = 4,
-    localparam int unsigned CHAIN_D = 2,
-    localparam int unsigned DATA_D  = 4
+    localparam int unsigned SEG_D   = 5,
+    localparam int unsigned CHAIN_D = 3,
+    localparam int unsigned DATA_D  = 4,
+    localparam int unsigned SEG_AW  = $clog2(SEG_D),
+    localparam int unsigned SEG_CW  = $clog2(SEG_D + 1),
+    localparam int unsigned CH_AW   = $clog2(CHAIN_D),
+    localparam int unsigned CH_CW   = $clog2(CHAIN_D + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,23 +39,26 @@ module lst_store_reader_inv
     input logic                   queue_pop,
 
     // request and segment queues
-    input lst_rdreq_t [REQ_D-1:0]      req_mem,
-    input logic       [      1:0]      req_rd_ptr,
-    input logic       [      1:0]      req_wr_ptr,
-    input logic       [      2:0]      req_count,
-    input logic       [SEG_D-1:0][1:0] seg_mem,     // first bank, two bins
-    input logic       [      1:0]      seg_rd_ptr,
-    input logic       [      1:0]      seg_wr_ptr,
-    input logic       [      2:0]      seg_count,
-    input logic                        phase,
-    input logic                        dispatch,
-    input logic       [      1:0]      need,
+    input lst_rdreq_t [ REQ_D-1:0]      req_mem,
+    input logic       [       1:0]      req_rd_ptr,
+    input logic       [       1:0]      req_wr_ptr,
+    input logic       [       2:0]      req_count,
+    input logic       [ SEG_D-1:0][1:0] seg_mem,     // first bank, two bins
+    input logic       [SEG_AW-1:0]      seg_rd_ptr,
+    input logic       [SEG_AW-1:0]      seg_wr_ptr,
+    input logic       [SEG_CW-1:0]      seg_count,
+    input logic                         phase,
+    input logic                         dispatch,
+    input logic       [       1:0]      need,
 
     // per bank
     input logic     [1:0][CHAIN_D-1:0][CHAIN_W-1:0] chain_mem,     // head, count-1
-    input logic     [1:0]                           chain_rd_ptr,
-    input logic     [1:0]                           chain_wr_ptr,
-    input logic     [1:0][        1:0]              chain_count,
+    input logic     [1:0][  CH_AW-1:0]              chain_rd_ptr,
+    input logic     [1:0][  CH_AW-1:0]              chain_wr_ptr,
+    input logic     [1:0][  CH_CW-1:0]              chain_count,
+    input logic     [1:0]                           lookup_wait,   // lookup granted last cycle
+    input logic     [1:0]                           lookup_buf,
+    input logic     [1:0][CHAIN_W-1:0]              lookup_entry,  // table output, head and count-1
     input logic     [1:0]                           started,
     input logic     [1:0][     IW-1:0]              pointer,
     input logic     [1:0][     IW-1:0]              remain,
@@ -68,6 +75,12 @@ module lst_store_reader_inv
 );
 
   localparam int unsigned JW = QW;  // request index, DEPTH for none
+
+  // queue slot k places after ptr in a queue of the given depth
+  function automatic int unsigned slot(input int unsigned ptr, input int unsigned k,
+                                       input int unsigned depth);
+    return (ptr + k >= depth) ? ptr + k - depth : ptr + k;
+  endfunction
   localparam logic [JW-1:0] NONE = JW'(DEPTH);
 
   typedef logic [BW-1:0] bin_index_t;
@@ -157,6 +170,7 @@ module lst_store_reader_inv
   // Each queued chain, RAM read and data entry carries the checker's index
   // of its request, which moves down when the head request completes.
   job_t [1:0][CHAIN_D-1:0] chain_tag_q;
+  job_t [1:0]              lookup_tag_q;
   job_t [1:0][ DATA_D-1:0] data_tag_q;
   job_t [1:0]              read_tag_q;
   logic                    pop;
@@ -165,9 +179,14 @@ module lst_store_reader_inv
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
+      if (dispatch && need[p]) begin
+        lookup_tag_q[p] <= JW'(seg_count) - JW'(pop);
+      end else begin
+        lookup_tag_q[p] <= lookup_tag_q[p] - JW'(pop);
+      end
       for (int c = 0; c < CHAIN_D; c++) begin
-        if (dispatch && need[p] && (chain_wr_ptr[p] == 1'(c))) begin
-          chain_tag_q[p][c] <= JW'(seg_count) - JW'(pop);
+        if (lookup_wait[p] && (32'(chain_wr_ptr[p]) == c)) begin
+          chain_tag_q[p][c] <= lookup_tag_q[p] - JW'(pop);
         end else begin
           chain_tag_q[p][c] <= chain_tag_q[p][c] - JW'(pop);
         end
@@ -201,10 +220,12 @@ module lst_store_reader_inv
   assign current_bin = bin_index_t'(head.bin) - bin_index_t'(head.rd_km1 && !check_phase);
   assign current_bank = current_bin[0];
 
-  assign count_ok = (req_count <= 3'(REQ_D)) && (seg_count <= 3'(SEG_D))
+  assign count_ok = (req_count <= 3'(REQ_D)) && (seg_count <= SEG_CW'(SEG_D))
+                 && (seg_rd_ptr < SEG_AW'(SEG_D))
                  && (req_wr_ptr == req_rd_ptr + 2'(req_count))
-                 && (seg_wr_ptr == seg_rd_ptr + 2'(seg_count))
-                 && (queue_count == QW'(req_count) + QW'(seg_count));
+                 && (32'(seg_wr_ptr) == slot(
+      32'(seg_rd_ptr), 32'(seg_count), SEG_D
+  )) && (queue_count == QW'(req_count) + QW'(seg_count));
 
   always_comb begin
     for (int k = 0; k < REQ_D; k++) begin
@@ -212,7 +233,8 @@ module lst_store_reader_inv
                || (req_mem[2'(req_rd_ptr + 2'(k))] == requests[QW'(seg_count) + QW'(k)]);
     end
     for (int k = 0; k < SEG_D; k++) begin
-      seg_ok[k] = (3'(k) >= seg_count) || (seg_mem[2'(seg_rd_ptr+2'(k))] == segment(requests[k]));
+      seg_ok[k] = (SEG_CW'(k) >= seg_count) ||
+          (seg_mem[slot(32'(seg_rd_ptr), k, SEG_D)] == segment(requests[k]));
     end
     for (int j = 0; j < DEPTH; j++) begin
       automatic bin_index_t k = bin_index_t'(requests[j].bin);
@@ -242,6 +264,7 @@ module lst_store_reader_inv
   logic [1:0]              read_ok;
   logic [1:0]              cursor_ok;
   logic [1:0][CHAIN_D-1:0] chain_ok;
+  logic [1:0]              pending_ok;
   logic [1:0]              tail_ok;
   logic [1:0]              room_ok;
 
@@ -321,30 +344,43 @@ module lst_store_reader_inv
         cursor_ok[p] = cont && (chain_count[p] != '0) && next[IW] && (cursor == next[IW-1:0])
                     && (remain[p] == older_count[cursor]);
       end else begin
-        cursor_ok[p] = !cont && ((chain_count[p] != '0) || (job == NONE) || (job >= JW'(seg_count)));
+        cursor_ok[p] = !cont && ((chain_count[p] != '0) || lookup_wait[p] || (job == NONE)
+            || (job >= JW'(seg_count)));
       end
 
       // queued chains
       chain_job = job;
       for (int c = 0; c < CHAIN_D; c++) begin
-        entry = chain_mem[p][1'(chain_rd_ptr[p]+1'(c))];
-        tag = chain_tag_q[p][1'(chain_rd_ptr[p]+1'(c))];
+        entry = chain_mem[p][slot(32'(chain_rd_ptr[p]), c, CHAIN_D)];
+        tag = chain_tag_q[p][slot(32'(chain_rd_ptr[p]), c, CHAIN_D)];
         first = {
           occupied[bank_bin(requests[tag], 1'(p))], newest_id[bank_bin(requests[tag], 1'(p))]
         };
-        chain_ok[p][c] = (2'(c) >= chain_count[p]) || ((tag == chain_job)
+        chain_ok[p][c] = (CH_CW'(c) >= chain_count[p]) || ((tag == chain_job)
             && (tag < JW'(seg_count)) && needs(requests[tag], 1'(p)) && first[IW] && (
             entry[CHAIN_W-1:IW] == first[IW-1:0]) && (entry[IW-1:0] == older_count[first[IW-1:0]]));
-        if (2'(c) < chain_count[p]) begin
+        if (CH_CW'(c) < chain_count[p]) begin
           chain_job = after_job(next_request[p], tag);
         end
       end
-      tail_ok[p] = (chain_count[p] == '0) || (chain_job == NONE) || (chain_job >= JW'(seg_count));
+      // lookup in flight, its entry on the table output
+      entry = lookup_entry[p];
+      tag = lookup_tag_q[p];
+      first = {occupied[bank_bin(requests[tag], 1'(p))], newest_id[bank_bin(requests[tag], 1'(p))]};
+      pending_ok[p] = !lookup_wait[p] || ((lookup_buf[p] == proc_buf) && (tag == chain_job)
+          && (tag < JW'(seg_count)) && needs(requests[tag], 1'(p)) && first[IW] &&
+          (entry[CHAIN_W-1:IW] == first[IW-1:0]) && (entry[IW-1:0] == older_count[first[IW-1:0]]));
+      if (lookup_wait[p]) begin
+        chain_job = after_job(next_request[p], tag);
+      end
+      tail_ok[p] = ((chain_count[p] == '0) && !lookup_wait[p]) || (chain_job == NONE)
+          || (chain_job >= JW'(seg_count));
 
-      room_ok[p] = (chain_count[p] <= 2'(CHAIN_D)) && (data_count[p] <= 3'(DATA_D))
-          && (chain_wr_ptr[p] == 1'(chain_rd_ptr[p] + 1'(chain_count[p])))
-          && (data_wr_ptr[p] == 2'(data_rd_ptr[p] + 2'(data_count[p])))
-          && (4'(data_count[p]) + 4'(fresh[p]) <= 4'(DATA_D));
+      room_ok[p] = (3'(chain_count[p]) + 3'(lookup_wait[p]) <= 3'(CHAIN_D))
+          && (data_count[p] <= 3'(DATA_D)) && (chain_rd_ptr[p] < CH_AW'(CHAIN_D))
+          && (32'(chain_wr_ptr[p]) == slot(32'(chain_rd_ptr[p]), 32'(chain_count[p]), CHAIN_D)) &&
+          (data_wr_ptr[p] == 2'(data_rd_ptr[p] + 2'(data_count[p]))) &&
+          (4'(data_count[p]) + 4'(fresh[p]) <= 4'(DATA_D));
     end
   end
 
@@ -355,9 +391,9 @@ module lst_store_reader_inv
 
   assign base_ok = count_ok && progress_ok && (&req_ok) && (&seg_ok) && (&queue_ok);
   assign bank_ok[0] = room_ok[0] && read_ok[0] && cursor_ok[0] && tail_ok[0] && (&data_ok[0])
-      && (&chain_ok[0]);
+      && (&chain_ok[0]) && pending_ok[0];
   assign bank_ok[1] = room_ok[1] && read_ok[1] && cursor_ok[1] && tail_ok[1] && (&data_ok[1])
-      && (&chain_ok[1]);
+      && (&chain_ok[1]) && pending_ok[1];
 
   p_counts :
   assert property (@(posedge clk) !rst_n || count_ok);
@@ -388,6 +424,8 @@ module lst_store_reader_inv
     assert property (@(posedge clk) !rst_n || cursor_ok[p]);
     p_tail :
     assert property (@(posedge clk) !rst_n || tail_ok[p]);
+    p_pending :
+    assert property (@(posedge clk) !rst_n || pending_ok[p]);
     for (genvar d = 0; d < DATA_D; d++) begin : g_data
       p_data :
       assert property (@(posedge clk) !rst_n || data_ok[p][d]);

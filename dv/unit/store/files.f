@@ -2,8 +2,10 @@
 ../../../rtl/common/lst_fifo.sv
 ../../../rtl/common/lst_rr_arb.sv
 ../../../rtl/common/lst_ram_sp.sv
+../../../rtl/common/lst_ram_1r1w.sv
 ../../../rtl/macro/fakeram7_128x64.sv
 ../../../rtl/macro/fakeram7_64x256.sv
+../../../rtl/macro/fakeregfile_128x64.sv
 ../../../rtl/store/lst_store_reader.sv
 ../../../rtl/store/lst_store.sv
 ../../formal/store/lst_store_shadow.sv

@@ -17,7 +17,7 @@ module store_bench
   localparam int unsigned HITS = CFG.hit_count;
   localparam int unsigned BW = $clog2(BINS);
   localparam int unsigned WATCHDOG = 600000;
-  localparam int unsigned QUEUE = 8;  // outstanding requests per reader in the order check
+  localparam int unsigned QUEUE = 9;  // outstanding requests per reader in the order check
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
 
   // Fill patterns
@@ -142,14 +142,25 @@ module store_bench
     logic [1:0][BINS-1:0][  IW-1:0]       remain_state;
 
     for (genvar b = 0; b < 2; b++) begin : g_buf
+      // A fill in its write stage is not in the RAMs yet
       for (genvar k = 0; k < BINS; k++) begin : g_bin
-        assign head_state[b][k]   = u_dut.head_q[b][k%2][k/2];
-        assign remain_state[b][k] = u_dut.remain_tab[b][k%2][k/2];
+        logic [2*IW-1:0] entry;
+
+        assign entry = (u_dut.stage_valid_q && (u_dut.stage_q.buf_sel == 1'(b))
+                        && (u_dut.stage_bin == $clog2(
+            BINS
+        )'(k))) ? u_dut.stage_new : u_dut.g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
+        assign head_state[b][k] = entry[2*IW-1:IW];
+        assign remain_state[b][k] = entry[IW-1:0];
       end
       for (genvar i = 0; i < HITS; i++) begin : g_hit
-        assign word_state[b][0][i] = u_dut.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
-        assign word_state[b][1][i] = u_dut.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
-        assign seed_state[b][i]    = u_dut.g_seed.g_buf[b].u_ram.g_flops.mem[i];
+        assign word_state[b][0][i] = (u_dut.stage_valid_q && (u_dut.stage_q.buf_sel == 1'(b))
+            && (u_dut.stage_bank == 1'b0) && (u_dut.stage_q.id == ID_W'(i))) ? u_dut.stage_word
+            : u_dut.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
+        assign word_state[b][1][i] = (u_dut.stage_valid_q && (u_dut.stage_q.buf_sel == 1'(b))
+            && (u_dut.stage_bank == 1'b1) && (u_dut.stage_q.id == ID_W'(i))) ? u_dut.stage_word
+            : u_dut.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
+        assign seed_state[b][i] = u_dut.g_seed.g_buf[b].u_ram.g_flops.mem[i];
       end
     end
 
@@ -196,6 +207,7 @@ module store_bench
           .req_wr_ptr(u_dut.g_reader[r].u_reader.u_req_fifo.wr_ptr),
           .req_count(u_dut.g_reader[r].u_reader.u_req_fifo.count),
           .seg_mem({
+            u_dut.g_reader[r].u_reader.u_seg_fifo.mem[4],
             u_dut.g_reader[r].u_reader.u_seg_fifo.mem[3],
             u_dut.g_reader[r].u_reader.u_seg_fifo.mem[2],
             u_dut.g_reader[r].u_reader.u_seg_fifo.mem[1],
@@ -208,8 +220,10 @@ module store_bench
           .dispatch(u_dut.g_reader[r].u_reader.dispatch),
           .need(u_dut.g_reader[r].u_reader.need),
           .chain_mem({
+            u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[2],
             u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[1],
             u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.mem[0],
+            u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[2],
             u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[1],
             u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.mem[0]
           }),
@@ -224,6 +238,14 @@ module store_bench
           .chain_count({
             u_dut.g_reader[r].u_reader.g_chain[1].u_chain_fifo.count,
             u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.count
+          }),
+          .lookup_wait(u_dut.g_reader[r].u_reader.lookup_wait_q),
+          .lookup_buf(u_dut.lookup_buf_q),
+          .lookup_entry({
+            u_dut.g_reader[r].u_reader.lookup_head[1],
+            u_dut.g_reader[r].u_reader.lookup_remain[1],
+            u_dut.g_reader[r].u_reader.lookup_head[0],
+            u_dut.g_reader[r].u_reader.lookup_remain[0]
           }),
           .started({
             u_dut.g_reader[r].u_reader.g_chain[1].started_q,
