@@ -49,7 +49,9 @@ module lst_top
   logic                           tab_force;
   ver_t           [          9:0] stage_version;
   logic                           commit_pending;
+  logic                           commit_armed;
   logic                           commit_bind;
+  logic                           seq_idle;  // nothing in flight past the links
   ver_t                           shadow_version;
   logic                           idle;
   logic                           coef_req_valid;
@@ -87,6 +89,7 @@ module lst_top
       .tab_force     (tab_force),
       .stage_version (stage_version),
       .commit_pending(commit_pending),
+      .commit_armed  (commit_armed),
       .commit_bind   (commit_bind),
       .idle          (idle),
       .coef_req_valid(coef_req_valid),
@@ -260,11 +263,22 @@ module lst_top
       .ev_cut        (ev_cut),
       .ev_done       (ev_done),
       .ev_emitted    (ev_emitted),
-      .commit_pending(commit_pending),
+      .commit_pending(commit_armed),
       .tab_version   (tab_version),
       .commit_bind   (commit_bind),
-      .idle          (idle)
+      .idle          (seq_idle)
   );
+
+  // An event is in flight from the cycle its first header is accepted on a
+  // link, one cycle before the sequencer sees it
+  logic [LAYERS-1:0] header_arriving;
+
+  for (genvar j = 0; j < LAYERS; j++) begin : g_arriving
+    assign header_arriving[j] = s_hit_tvalid[j] && s_hit_tready[j]
+        && (s_hit_tdata[j][IN_TYPE_LSB+:2] == 2'(WORD_HEADER));
+  end
+
+  assign idle = seq_idle && (header_arriving == '0);
 
   // ENGINES
   // Layer of each engine bitmap: X, Y, then the projection layers

@@ -34,6 +34,7 @@ module lst_csr
 
     // commit binding from the event sequencer
     output logic commit_pending,
+    output logic commit_armed,    // pending and visible to the headers judged now
     input  logic commit_bind,
     input  logic idle,
 
@@ -205,6 +206,7 @@ module lst_csr
   logic bind_now;
   logic apply_now;
   logic bind_swap;
+  logic commit_fresh_q;  // pending since the previous cycle only
 
   // A commit written with nothing in flight applies at the write. Otherwise
   // it binds at the first header the sequencer accepts, or by itself once
@@ -215,17 +217,24 @@ module lst_csr
   assign bind_now     = apply_now || (commit_pending && (commit_bind || idle));
   assign bind_swap    = apply_now ? pwdata[1] : swap_pending_q;
 
+  // The sequencer judges a header one cycle after the link accepted it, so
+  // a commit becomes visible to it one cycle after the write. A header
+  // accepted in the cycle of the write then keeps the old version.
+  assign commit_armed = commit_pending && !commit_fresh_q;
+
   // The version and the fit bank change at the bind, so STATUS shows the
   // old version while the commit is pending.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pending <= 1'b0;
+      commit_fresh_q <= 1'b0;
       swap_pending_q <= 1'b0;
       fit_bank_q     <= 1'b0;
       tab_version    <= '0;
       tab_force      <= 1'b0;
     end else begin
-      tab_force <= bind_now && idle;
+      tab_force      <= bind_now && idle;
+      commit_fresh_q <= commit_write && !idle;
       if (commit_write && !idle) begin
         commit_pending <= 1'b1;
         swap_pending_q <= pwdata[1];

@@ -64,6 +64,7 @@ module tb_csr;
   logic                           tab_force;
   ver_t           [          9:0] stage_version;
   logic                           commit_pending;
+  logic                           commit_armed;
   logic                           commit_bind;
   logic                           idle;
   logic                           coef_req_valid;
@@ -100,6 +101,7 @@ module tb_csr;
       .tab_force     (tab_force),
       .stage_version (stage_version),
       .commit_pending(commit_pending),
+      .commit_armed  (commit_armed),
       .commit_bind   (commit_bind),
       .idle          (idle),
       .coef_req_valid(coef_req_valid),
@@ -1057,6 +1059,21 @@ module tb_csr;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_csr failed");
     $finish;
+  end
+
+  // COMMIT VISIBILITY
+  // The sequencer sees a commit one cycle after it becomes pending
+  logic pending_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_before <= 1'b0;
+    end else begin
+      if (commit_pending || commit_armed) begin
+        check(commit_armed == (commit_pending && pending_before), "commit armed a cycle after pending");
+      end
+      pending_before <= commit_pending;
+    end
   end
 
 endmodule
