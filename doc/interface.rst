@@ -663,7 +663,9 @@ until every stage has switched, that is until the bound event has reached
 duplicate removal.
 
 A commit written in the same cycle as an event's first header binds to a
-later event.
+later event. A header word accepted on any link in the cycle of the commit
+write keeps the commit pending even when the header is rejected, and the
+commit then applies in the next cycle in which nothing is in flight.
 
 The fit coefficients are in two banks. Software writes rows of the inactive
 bank through the staging registers and ``FIT_CMD``. A commit with the
@@ -721,8 +723,9 @@ Control and status
        bins per layer
 
 A read returns the register's value in the cycle before the access phase.
-A clear of the counters wins over an update in the same cycle. The drop
-totals count one cycle after the drop.
+A clear of the counters wins over an update in the same cycle. A dropped
+word is added to its drop total in the third cycle after the cycle in which
+its link accepted it.
 
 ``FIT_CMD`` with bit 16 writes the twelve staging words to row (set,
 parameter) of the inactive bank, the bank other than STATUS bit 3. With bit

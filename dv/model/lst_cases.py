@@ -964,9 +964,9 @@ def case_header_race(case, rng):
 
 def case_counter_clear(case, rng):
     """Framing drops from hit words outside any event, read and cleared in
-    the cycles around their updates. The total counts a drop one cycle after
-    it, a read returns the value of the cycle before its access phase, and a
-    clear wins over an update in its own cycle. One event before the first
+    the cycles around their updates. The total counts a drop three cycles
+    after it, a read returns the value of the cycle before its access phase,
+    and a clear wins over an update in its own cycle. One event before the first
     clear gives every counter a value to clear."""
     tables = straight_tables()
     words = layer_event(1, [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []], 0)

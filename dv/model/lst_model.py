@@ -112,16 +112,16 @@ def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None
 
 def frame_drop_total(drops, clears, cycle):
     """TOT_FRAME_DROPS as a read with its access phase in the given cycle
-    returns it. The total counts a drop one cycle after the drop, a clear
-    wins over an update in its own cycle, and a read returns the value of
-    the cycle before its access phase. So a read in cycle a sees the drops
-    of cycles up to a - 3 that are not older than the last clear up to
-    a - 2."""
+    returns it. The total takes a drop in the third cycle after the cycle in
+    which its link accepted the word, a clear wins over an update in its own
+    cycle, and a read returns the value of the cycle before its access
+    phase. So a read in cycle a sees the drops of cycles up to a - 5 that
+    are not older than two cycles before the last clear up to a - 2."""
     if drops is None:
         raise Uncertain(f"read of TOT_FRAME_DROPS at cycle {cycle} without a drop timeline")
     seen = [k for k in clears if k <= cycle - 2]
     since = max(seen) if seen else -1
-    return sum(1 for d in drops if since <= d <= cycle - 3)
+    return sum(1 for d in drops if since - 2 <= d <= cycle - 5)
 
 
 def version_lookup(bind_cycles):

@@ -251,12 +251,12 @@ class CommitBinding(unittest.TestCase):
 class CounterTiming(unittest.TestCase):
     def test_frame_drop_reads_and_clears(self):
         drops = [100, 200, 201, 202]
-        # counted one cycle after the drop, read as in the cycle before access
-        self.assertEqual(lst_model.frame_drop_total(drops, [], 102), 0)
-        self.assertEqual(lst_model.frame_drop_total(drops, [], 103), 1)
+        # counted three cycles after the drop, read as in the cycle before access
+        self.assertEqual(lst_model.frame_drop_total(drops, [], 104), 0)
+        self.assertEqual(lst_model.frame_drop_total(drops, [], 105), 1)
         # a clear in the update cycle of the drop at 200 wins over it
-        self.assertEqual(lst_model.frame_drop_total(drops, [201], 210), 2)
-        self.assertEqual(lst_model.frame_drop_total(drops, [201], 202), 1)
+        self.assertEqual(lst_model.frame_drop_total(drops, [203], 212), 2)
+        self.assertEqual(lst_model.frame_drop_total(drops, [203], 204), 1)
 
 
 class DuplicateRemoval(unittest.TestCase):
