@@ -71,8 +71,9 @@ module lst_fifo #(
     out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
-  a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) count == CW'(DEPTH) |-> !push);
+  a_ptr_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_ptr == rd_ptr) == ((count == '0) || (count == CW'(DEPTH))));
 `endif
 
 endmodule
