@@ -3,6 +3,7 @@ tb_top_pkg.sv
 tb_perf.sv
 ../formal/complete/lst_engine_complete_check.sv
 ../formal/complete/lst_evseq_complete_check.sv
+../formal/dedup/lst_dedup_emit_check.sv
 ../formal/complete/lst_complete_bind.sv
 tb_apb_master.sv
 tb_axis_source.sv

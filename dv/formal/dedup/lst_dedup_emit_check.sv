@@ -33,12 +33,6 @@ module lst_dedup_emit_check
     return CFG.dedup_en ? age_t'(2) * age_t'(n) + age_t'(5) : age_t'(n) + age_t'(3);
   endfunction
 
-  // An event with no candidate skips the survivor pass and the output
-  // pipeline, so its trailer follows the header at once.
-  function automatic age_t tail_delay(input logic [CW-1:0] n);
-    return (n == '0) ? age_t'(1) : tail_bound(n);
-  endfunction
-
   // INPUT STREAM
   logic              engine;
   logic              in_start;
@@ -82,7 +76,7 @@ module lst_dedup_emit_check
   assign trailer = out_valid && (out.kind == ITEM_END);
   assign track = out_valid && (out.kind == ITEM_CAND);
   assign em_count = count[em_slot];
-  assign tail_due = tail_delay(em_count);
+  assign tail_due = tail_bound(em_count);
   assign tail_max = tail_bound(em_count);
 
   // Header 4 cycles after the later END, or 2 after the last trailer
