@@ -14,7 +14,7 @@ UNITS = [
     "ingest", "store", "evseq", "align", "coinc", "pse", "expand", "project",
     "engine", "fit", "dedup", "egress", "csr"
 ]
-UNIT_OF_SUBMODULE = {"shifter": "align"}
+UNIT_OF_SUBMODULE = {"shifter": "align", "lane": "engine"}
 
 # Words of a target name that mark it as control logic (state, handshakes,
 # counters, conditions). Every other target is datapath.
@@ -306,6 +306,84 @@ def unit_files(root):
     return files
 
 
+# FINDING A DRAWN LINE
+class Unplaced(Exception):
+
+    def __init__(self, outcome, detail):
+        super().__init__(detail)
+        self.outcome = outcome
+        self.detail = detail
+
+
+def normal(text):
+    return " ".join(text.split())
+
+
+def files_of_unit(root, unit, recorded=None):
+    files = [path for path in unit_files(root) if unit_of(path) == unit]
+    if recorded and recorded not in files and (root / recorded).is_file():
+        files.insert(0, recorded)
+    return files
+
+
+def previous_line(lines, index):
+    return next((text.strip() for text in reversed(lines[:index]) if text.strip()), "")
+
+
+def old_span(raw, old):
+    """Where the row's old text sits on a line whose spacing may have been
+    reformatted since the draw. Returns the list of (start, end) matches."""
+    pattern = r"\s+".join(re.escape(part) for part in old.split())
+    if old[:1].isspace():
+        pattern = r"\s+" + pattern
+    if old[-1:].isspace():
+        pattern += r"\s+"
+    return [(m.start(), m.end()) for m in re.finditer(pattern, raw)]
+
+
+def locate(root, row, drawn):
+    """Find a row's drawn line among every file of its unit, which may have
+    moved or been split since the draw. Only the drawn text and the line
+    before it, as lines.tsv keeps them, identify the line; the old text alone
+    never does, because it is short and repeats. Returns (file, line)."""
+    recorded = f"{row['file']}:{row['line']}"
+    if drawn is None:
+        raise Unplaced("unrecorded", f"no drawn line for {row['id']} ({recorded} at the draw)")
+    files = files_of_unit(root, row["unit"], row["file"])
+    text = normal(drawn["text"])
+    sites = []
+    for path in files:
+        lines = (root / path).read_text().split("\n")
+        drawable = {c["line"] for c in candidates(root, path, row["unit"])}
+        for number, raw in enumerate(lines, start=1):
+            if normal(raw) == text:
+                sites.append({
+                    "where": f"{path}:{number}",
+                    "file": path,
+                    "line": number,
+                    "raw": raw,
+                    "before": normal(previous_line(lines, number - 1)),
+                    "drawable": number in drawable
+                })
+    if not sites:
+        raise Unplaced("text gone",
+                       f"drawn line {drawn['text']!r} is in none of {', '.join(files)}")
+
+    # Repeats are told apart by being drawable code, then by the line before
+    if len(sites) > 1:
+        sites = [s for s in sites if s["drawable"]] or sites
+    if len(sites) > 1:
+        sites = [s for s in sites if s["before"] == normal(drawn["before"])] or sites
+    if len(sites) > 1:
+        raise Unplaced(
+            "ambiguous", f"drawn line and the line before it found on {len(sites)} lines: "
+            f"{', '.join(s['where'] for s in sites)}")
+    site = sites[0]
+    if len(old_span(site["raw"], row["old"])) != 1:
+        raise Unplaced("ambiguous", f"old text {row['old']!r} is not once on {site['where']}")
+    return site["file"], site["line"]
+
+
 # FAULT CHOICE
 def unique_snippet(raw, start, end):
     """Grow the fault's span by whole tokens until the text is unique on
@@ -357,6 +435,28 @@ def make_row(candidate, seed, test):
 
 
 # DRAW
+def drawn_record(root, row):
+    source = (root / row["file"]).read_text().split("\n")
+    number = int(row["line"])
+    return {
+        "id": row["id"],
+        "file": row["file"],
+        "line": row["line"],
+        "before": previous_line(source, number - 1),
+        "text": source[number - 1].strip()
+    }
+
+
+def findable(root, candidate, seed):
+    row = make_row(candidate, seed, "")
+    row["id"] = "new"
+    try:
+        where = locate(root, row, drawn_record(root, row))
+    except Unplaced:
+        return False
+    return where == (candidate["file"], candidate["line"])
+
+
 def shuffled(keys, seed):
     """shuf on a fixed byte stream, so one seed gives one order."""
     stream = b"".join(
@@ -380,6 +480,13 @@ def read_table(path):
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line]
 
 
+def read_lines(path):
+    lines = path.read_text().rstrip("\n").split("\n")
+    if lines[0].split("\t") != LINE_COLUMNS:
+        sys.exit(f"draw: {path} has columns {lines[0].split()}, expected {LINE_COLUMNS}")
+    return [dict(zip(LINE_COLUMNS, line.split("\t"))) for line in lines[1:] if line]
+
+
 def write_table(path, rows):
     with open(path, "w") as out:
         out.write("\t".join(COLUMNS) + "\n")
@@ -397,12 +504,8 @@ def add_lines(path, root, rows):
         path.write_text("\t".join(LINE_COLUMNS) + "\n")
     with open(path, "a") as out:
         for row in rows:
-            source = (root / row["file"]).read_text().split("\n")
-            number = int(row["line"])
-            before = next((text.strip() for text in reversed(source[:number - 1]) if text.strip()),
-                          "")
-            fields = [row["id"], row["file"], row["line"], before, source[number - 1].strip()]
-            out.write("\t".join(fields) + "\n")
+            record = drawn_record(root, row)
+            out.write("\t".join(record[c] for c in LINE_COLUMNS) + "\n")
 
 
 def main():
@@ -439,25 +542,39 @@ def main():
         for candidate in candidates(root, path, unit):
             pool[f"{path}:{candidate['line']}"] = candidate
 
+    # Lines of earlier rows are taken where they were drawn and where they are now
     taken = {f"{row['file']}:{row['line']}" for row in existing}
+    drawn = {}
+    if args.lines.exists():
+        drawn = {row["id"]: row for row in read_lines(args.lines)}
+    live = []
+    for row in existing:
+        try:
+            path, number = locate(root, row, drawn.get(row["id"]))
+            taken.add(f"{path}:{number}")
+            live.append(row)
+        except Unplaced:
+            pass
     keys = [key for key in pool if key not in taken]
 
     # Later draws take a seed of their own, so that they add new lines
     seed = args.seed if not existing else f"{args.seed}+{len(existing)}"
     order = shuffled(keys, seed)
 
-    # Half control and half datapath over the whole table
-    total = len(existing) + count
-    have_control = sum(row["class"] == "control" for row in existing)
+    # Half control and half datapath over the rows still in the table
+    total = len(live) + count
+    have_control = sum(row["class"] == "control" for row in live)
     need = {"control": max(0, (total + 1) // 2 - have_control)}
     need["control"] = min(need["control"], count)
     need["datapath"] = count - need["control"]
 
+    # A line is drawn only if its text and the line before it find it again
     picked = []
     for key in order:
-        kind = pool[key]["class"]
-        if need[kind] > 0:
-            picked.append(pool[key])
+        candidate = pool[key]
+        kind = candidate["class"]
+        if need[kind] > 0 and findable(root, candidate, seed):
+            picked.append(candidate)
             need[kind] -= 1
     short = need["control"] + need["datapath"]
     if short:

@@ -36,10 +36,6 @@ def read_tsv(path, columns):
     return rows
 
 
-def normal(text):
-    return " ".join(text.split())
-
-
 # COPY
 def make_copy(root, work):
     """Copy rtl/ and dv/ so that every relative path of the file lists and
@@ -53,73 +49,26 @@ def make_copy(root, work):
 
 
 # FINDING THE LINE
-class Unplaced(Exception):
-
-    def __init__(self, outcome, detail):
-        super().__init__(detail)
-        self.outcome = outcome
-        self.detail = detail
-
-
-def unit_files(root, row):
-    files = [path for path in draw.unit_files(root) if draw.unit_of(path) == row["unit"]]
-    if row["file"] not in files and (root / row["file"]).is_file():
-        files.insert(0, row["file"])
-    return files
-
-
-def previous_code(lines, index):
-    for text in reversed(lines[:index]):
-        if text.strip():
-            return text.strip()
-    return ""
+Unplaced = draw.Unplaced
 
 
 def place(root, row, drawn):
-    """Find the row's line in its unit's files, which may have moved or been
-    split since the draw. The drawn line, with the line before it to tell
-    repeated lines apart, is looked for first, then the old text alone.
-    Returns (file, line number, note)."""
-    sites = []
-    for path in unit_files(root, row):
-        lines = (root / path).read_text().split("\n")
-        for candidate in draw.candidates(root, path, row["unit"]):
-            if candidate["raw"].count(row["old"]) == 1:
-                number = candidate["line"]
-                sites.append((path, number, candidate["raw"], previous_code(lines, number - 1)))
-
-    def where(site):
-        return f"{site[0]}:{site[1]}"
-
+    """Returns (file, line number, note) for the row's drawn line."""
+    path, number = draw.locate(root, row, drawn)
     recorded = f"{row['file']}:{row['line']}"
-    if drawn:
-        same = [s for s in sites if normal(s[2]) == normal(drawn["text"])]
-        # Repeated lines are told apart by the line before, first as written
-        for key in (str.strip, normal):
-            if len(same) > 1:
-                same = [s for s in same if key(s[3]) == key(drawn["before"])] or same
-        if len(same) == 1:
-            site = same[0]
-            note = "" if where(site) == recorded else f"moved from {recorded}"
-            return site[0], site[1], note
-        if len(same) > 1:
-            raise Unplaced("ambiguous",
-                           f"drawn line found on {len(same)} lines: {', '.join(map(where, same))}")
-    if len(sites) == 1:
-        site = sites[0]
-        return site[0], site[1], f"drawn line changed, old text found once ({recorded} at the draw)"
-    if not sites:
-        searched = ", ".join(unit_files(root, row)) or "no file of the unit"
-        raise Unplaced("text gone", f"old text {row['old']!r} is in none of {searched}")
-    raise Unplaced(
-        "ambiguous", f"drawn line gone and old text {row['old']!r} on {len(sites)} lines: "
-        f"{', '.join(map(where, sites[:6]))}{' ...' if len(sites) > 6 else ''}")
+    note = "" if f"{path}:{number}" == recorded else f"moved from {recorded}"
+    return path, number, note
 
 
 def apply_fault(work, path, number, row):
     file = work / path
     lines = file.read_text().split("\n")
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
+    raw = lines[number - 1]
+    spans = draw.old_span(raw, row["old"])
+    if len(spans) != 1:
+        raise Unplaced("ambiguous", f"old text {row['old']!r} is not once on {path}:{number}")
+    start, end = spans[0]
+    lines[number - 1] = raw[:start] + row["new"] + raw[end:]
     file.write_text("\n".join(lines))
 
 
@@ -341,9 +290,6 @@ def main():
     if waivers > MAX_WAIVERS:
         print(f"table: {waivers} waivers, at most {MAX_WAIVERS} allowed")
         failed += 1
-    for row in rows:
-        if row["id"] not in drawn:
-            print(f"{row['id']}: no drawn line in {args.lines.name}, found by its old text only")
 
     # Every test first passes unchanged, or its rows prove nothing. Rows
     # start as soon as their baseline is done.
