@@ -592,9 +592,10 @@ def main():
         print(f"{row['id']}  {row['class']:8}  {row['op']:6}  {row['file']}:{row['line']}  "
               f"{row['old']!r} -> {row['new']!r}  [{row['test']}]")
 
-    controls = sum(row["class"] == "control" for row in rows)
-    print(f"{len(pool)} candidate lines in {len(files)} files; "
-          f"{len(rows)} rows, {controls} control, {len(rows) - controls} datapath")
+    live_rows = live + rows[len(existing):]
+    controls = sum(row["class"] == "control" for row in live_rows)
+    print(f"{len(pool)} candidate lines in {len(files)} files; {len(rows)} rows, "
+          f"{len(live_rows)} live, {controls} control, {len(live_rows) - controls} datapath")
     if args.draw is not None or args.add is not None:
         write_table(args.table, rows)
         add_lines(args.lines, root, rows[len(existing):])

@@ -15,6 +15,7 @@ import draw  # noqa: E402
 ROOT = Path(__file__).resolve().parents[2]
 LINE_COLUMNS = draw.LINE_COLUMNS
 MAX_WAIVERS = 2
+LIVE_ROWS = 30
 RESULT_LINE = re.compile(r"^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$", re.MULTILINE)
 
 # Outcomes that pass, that take the row out of the table, and that fail
@@ -240,12 +241,15 @@ def mutant(row, drawn, args, base):
     clean(work)
     if verdict == "fail":
         outcome = "killed"
-    elif verdict == "pass" and row["waiver"]:
-        proved, proof = prove_equivalent(work, path, args)
-        outcome = "equivalent" if proved else "waived"
-        detail = proof if proved else f"{row['waiver']} ({proof})"
     elif verdict == "pass":
-        outcome = "survived"
+        # Every survivor goes to eqy, and a waiver counts only where it fails
+        proved, proof = prove_equivalent(work, path, args)
+        if proved:
+            outcome, detail = "equivalent", proof
+        elif row["waiver"]:
+            outcome, detail = "waived", f"{row['waiver']} ({proof})"
+        else:
+            outcome, detail = "survived", f"{row['test']} passes ({proof})"
     elif verdict == "timeout":
         outcome = "timed out"
     elif Path(path).name in detail:
@@ -322,6 +326,10 @@ def main():
           f", {time.time() - start:.0f} s")
     passed = sum(r[2] in ACCEPTED for r in results)
     failed += sum(r[2] not in ACCEPTED + DROPPED for r in results)
+    live = sum(r[2] not in DROPPED for r in results)
+    if not args.select and live < LIVE_ROWS:
+        print(f"table: {live} live rows, {LIVE_ROWS} needed (draw more with draw.py --add)")
+        failed += 1
     print(f"{passed} passed, {failed} failed")
     sys.exit(0 if failed == 0 and passed > 0 else 1)
 
