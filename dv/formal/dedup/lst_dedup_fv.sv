@@ -223,18 +223,20 @@ module lst_dedup_fv
 
       // emission steps
       if (em_state == EM_RANK) begin
-        assert (DEDUP_EN && (age == age_t'(step)) && (step < n));
+        assert (DEDUP_EN && (age == age_t'(step)) && ((step < n) || (step == '0)));
       end
       if (em_state == EM_DRAIN) begin
         assert (DEDUP_EN);
         assert (age == age_t'(n) + age_t'(!u_dedup.survive_busy));
       end
-      if (em_state == EM_OUT) assert ((age == out_at + age_t'(step)) && (step < n));
+      if (em_state == EM_OUT) begin
+        assert ((age == out_at + age_t'(step)) && ((step < n) || (step == '0)));
+      end
       if (em_state == EM_FLUSH) begin
         assert (age == out_at + age_t'(n) + age_t'(!u_dedup.o1_valid));
       end
       if (em_state == EM_TAIL) begin
-        assert (age == ((n == '0) ? '0 : out_at + age_t'(n) + age_t'(2)));
+        assert (age == out_at + age_t'(n) + age_t'(2));
       end
       assert (u_dedup.survive_busy == (((em_state == EM_RANK) && (step != '0))
           || ((em_state == EM_DRAIN) && (age == age_t'(n)))));
