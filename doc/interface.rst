@@ -258,7 +258,8 @@ having no road to the one in which the last seed hit is, both included. The
 first seed hit never waits, so this is the time from the first seed-list
 read less the loop's fixed latency of 5 cycles. Encoder halts and stalls for
 a free lane lengthen it. The loop rate is the number of seed hits divided by
-the loop time.
+the loop time. The loop time saturates at 65,535 cycles, and for an event
+cut during its loop it stops when the cut reaches the engine.
 
 Alignment
 ~~~~~~~~~
