@@ -2,8 +2,8 @@
 # With coverage among the goals, every testbench of the test target is built
 # once with line and user coverage, and the runs of the test target write the
 # coverage data, so test and coverage share one build and one set of runs.
-# The cover points are bound into lst_top only in the top-level builds. Runs
-# that fail still count.
+# The cover points are bound into lst_top and its units in the top-level
+# builds, the default and the minimal one. Runs that fail still count.
 COVER              ?= $(if $(filter coverage,$(MAKECMDGOALS)),1)
 COV_MIN            ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -13,7 +13,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS = --coverage-line --coverage-user $(CURDIR)/dv/cover/lst_cov_exit.cpp \
   -LDFLAGS -Wl,--wrap=exit
 cov_build = $(if $(COVER),$(COV_FLAGS))
-cov_binds = $(if $(COVER),$(if $(filter $(TOP_TESTS),$1),dv/cover/lst_cover.sv))
+COV_BINDS := $(sort $(wildcard dv/cover/lst_cover*.sv))
+cov_binds = $(if $(COVER),$(if $(filter $(TOP_TESTS),$1),$(COV_BINDS)))
 cov_run   = $(if $(COVER),+verilator+coverage+file+dat/$1.dat)
 
 .PHONY: coverage
