@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import glob
 import os
 import re
 import sys
@@ -14,7 +15,10 @@ EXCLUDED_FOLDERS = {
 }
 PACKAGE_REASON = "package, declarations only"
 SIM_ONLY_REASON = "assertions and their checking logic under `ifndef SYNTHESIS"
-COVER_FILE = "dv/cover/lst_cover.sv"
+COVER_FILES = sorted(glob.glob("dv/cover/lst_cover*.sv"))
+TOP_COVER = "u_cover"  # instance of lst_cover in lst_top
+# Points that every instance must hit on its own, such as every encoder lane
+PER_INSTANCE = {"c_lane_vector"}
 
 
 def read_points(path):
@@ -39,9 +43,36 @@ def read_points(path):
     return points
 
 
-def cover_names(path):
-    with open(path) as source:
-        return re.findall(r"^\s*(c_\w+)\s*:", source.read(), re.MULTILINE)
+def cover_names(paths):
+    names = []
+    for path in paths:
+        with open(path) as source:
+            names.extend(re.findall(r"^\s*(c_\w+)\s*:", source.read(), re.MULTILINE))
+    return names
+
+
+# Paths of lst_top in each testbench, read from the points of lst_cover, so
+# that an instance reads the same in the default and the minimal build
+def top_paths(points):
+    paths = set()
+    for fields, _ in points:
+        if fields.get("t") == "user" and fields["f"] == "dv/cover/lst_cover.sv":
+            suffix = f".{TOP_COVER}.{fields['o']}"
+            if fields.get("h", "").endswith(suffix):
+                paths.add(fields["h"][:-len(suffix)])
+    return sorted(paths, key=len, reverse=True)
+
+
+# Unit instance of a point below lst_top, without the bound cover instance
+def unit_path(hierarchy, tops):
+    parts = hierarchy.split(".")[:-2]
+    path = ".".join(parts)
+    for top in tops:
+        if path == top:
+            return "lst_top"
+        if path.startswith(top + "."):
+            return path[len(top) + 1:]
+    return path
 
 
 # A module of continuous assignments and instances has no line points
@@ -181,11 +212,17 @@ def main():
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     covers = {}
+    instances = collections.defaultdict(dict)
+    tops = top_paths(points)
     for fields, count in points:
         name = fields["f"]
         if fields.get("t") == "user":
-            if name == COVER_FILE:
-                covers[fields["o"]] = covers.get(fields["o"], 0) + count
+            if name in COVER_FILES:
+                point = fields["o"]
+                covers[point] = covers.get(point, 0) + count
+                if point in PER_INSTANCE:
+                    unit = unit_path(fields.get("h", ""), tops)
+                    instances[point][unit] = instances[point].get(unit, 0) + count
             continue
         if name not in measured:
             continue
@@ -216,15 +253,21 @@ def main():
         print(f"  {text}")
 
     print("\ncover points:")
-    for name in cover_names(COVER_FILE):
+    for name in cover_names(COVER_FILES):
         count = covers.pop(name, None)
         if count is None:
             problems.append(f"cover point {name} has no data")
+        elif name in PER_INSTANCE:
+            for unit, unit_count in sorted(instances[name].items()):
+                if unit_count == 0:
+                    problems.append(f"cover point {name} missed in {unit}")
+                print(f"  {'hit ' if unit_count else 'MISS'}  {name:<24} {unit_count:<10} {unit}")
+            continue
         elif count == 0:
             problems.append(f"cover point {name} missed")
         print(f"  {'hit ' if count else 'MISS'}  {name:<24} {count if count is not None else 'no data'}")
     for name in covers:
-        problems.append(f"cover point {name} is not in {COVER_FILE}")
+        problems.append(f"cover point {name} is not in {', '.join(COVER_FILES)}")
 
     for kind, hit, total in (("lines", totals[0], totals[1]), ("branches", totals[2], totals[3])):
         if total == 0:
