@@ -9,9 +9,11 @@ COV_MIN            ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # A failing run leaves through exit(), which skips the coverage write of the
-# generated main, so exit is wrapped to write it first
-COV_FLAGS = --coverage-line --coverage-user $(CURDIR)/dv/cover/lst_cov_exit.cpp \
-  -LDFLAGS -Wl,--wrap=exit
+# generated main, so exit is wrapped to write it first. Points are kept per
+# instance, because otherwise Verilator adds up every encoder lane's points
+# into one, and the report merges the instances of lines and branches.
+COV_FLAGS = --coverage-line --coverage-user --coverage-per-instance \
+  $(CURDIR)/dv/cover/lst_cov_exit.cpp -LDFLAGS -Wl,--wrap=exit
 cov_build = $(if $(COVER),$(COV_FLAGS))
 COV_BINDS := $(sort $(wildcard dv/cover/lst_cover*.sv))
 cov_binds = $(if $(COVER),$(if $(filter $(TOP_TESTS),$1),$(COV_BINDS)))
