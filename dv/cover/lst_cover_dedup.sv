@@ -5,6 +5,10 @@ module lst_cover_dedup (
     input logic [2:0] buf_used
 );
 
+  if (lst_pkg::DEDUP_BUFFERS != 3) begin : g_buffer_check
+    $error("lst_cover_dedup: the bind lists 3 dedup buffers, not %0d", lst_pkg::DEDUP_BUFFERS);
+  end
+
   // COVER POINTS
   // Buffers are taken in turn, so the third one alone is in use every third
   // event. The point asks for all three held at once instead.
@@ -13,7 +17,6 @@ module lst_cover_dedup (
 
 endmodule
 
-// The connection lists exactly DEDUP_BUFFERS (3) buffers
 bind lst_dedup lst_cover_dedup u_cover_dedup (
     .clk     (clk),
     .rst_n   (rst_n),
