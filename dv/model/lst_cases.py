@@ -694,6 +694,21 @@ def case_full_empty_light(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+def case_held_start(case, rng):
+    """A full event followed closely by empty ones, so that the third event
+    after the full one is filled while the full one is still being output
+    and its start waits for that event's end to leave duplicate removal.
+    Each event is listed as a kind (full, empty or light) and the cycle of
+    its headers."""
+    tables = both_roads_tables()
+    words = []
+    for n, (kind, start) in enumerate(case["events"]):
+        layers = {"full": full_event(200 + n, n), "empty": [[], [], [], [], [], []],
+                  "light": light_event(20 + 8 * n, n)}[kind]
+        words += layer_event(1 + n, layers, start)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
 def case_egress_full(case, rng):
     """Events of 128 tracks while the sink holds tready low. The first two
     fill 260 rows of the output buffer, the third keeps the tracks that fit
@@ -994,6 +1009,7 @@ KINDS = {
     "dedup_switch": case_dedup_switch,
     "commit_lost_event": case_commit_lost_event,
     "full_empty_light": case_full_empty_light,
+    "held_start": case_held_start,
     "egress_full": case_egress_full,
     "dense_cross": case_dense_cross,
     "table_tail": case_table_tail,
