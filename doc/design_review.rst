@@ -86,7 +86,9 @@ so and the known-issues list in the README carries it.
      - ``make test``: store unit test (a reader beside stalled readers on
        its bank keeps one hit per cycle), top/dense_cross and
        top_minimal/dense_cross (dense bins read by one engine's expand and
-       the other's projection at once, against the model).
+       the other's projection at once, against the model), top/dense_lanes
+       and top_minimal/dense_lanes (all N + 1 readers of a bank on layers
+       1, 2, 4 and 5 at once, against the model).
    * - R7. A 7-bit count wraps at 128 hits in one bin, which then reads back
        empty.
      - medium
@@ -189,7 +191,9 @@ so and the known-issues list in the README carries it.
      - An engine starts k+1 only after it has sent k's end marker, so it
        never holds two events or two table versions.
      - ``make test``: top/table_tail and top/table_tail_commits (commits
-       bound to the event after a heavy one, checked against the model).
+       bound to the event after a heavy one, checked against the model),
+       top/lane_tail_switch and top_minimal/lane_tail_switch (every table
+       committed while a lane still holds the old event's last seed hit).
    * - R12. Measuring the loop rate in front of a deep FIFO made the 0.95
        target impossible to miss. The encoder halts the loop once per extra
        road, so at 2.4 roads per seed hit one encoder runs at 0.41 whatever
