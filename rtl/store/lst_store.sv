@@ -81,7 +81,12 @@ module lst_store
   endfunction
 
   function automatic entry_t tab_entry(input tab_word_t word, input slot_t slot);
-    return entry_t'(word[32'(slot)*ENTRY_W+:ENTRY_W]);
+    entry_t entry;
+    entry = entry_t'(word[ENTRY_W-1:0]);
+    for (int s = 1; s < int'(PER_ROW); s++) begin
+      if (slot == slot_t'(s)) entry = entry_t'(word[s*ENTRY_W+:ENTRY_W]);
+    end
+    return entry;
   endfunction
 
   typedef struct packed {
@@ -194,7 +199,9 @@ module lst_store
 
   always_comb begin
     stage_row_data = stage_old_row;
-    stage_row_data[32'(tab_slot(stage_row))*ENTRY_W+:ENTRY_W] = stage_new;
+    for (int s = 0; s < int'(PER_ROW); s++) begin
+      if (tab_slot(stage_row) == slot_t'(s)) stage_row_data[s*ENTRY_W+:ENTRY_W] = stage_new;
+    end
   end
 
   always_comb begin
