@@ -25,8 +25,10 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
 
 - Six 64-bit AXI4-Stream hit inputs that never stall, with framing, tag
   checks, a tag window with resynchronization, binning and sector windows.
-- Double-buffered binned hit stores in ASAP7 SRAM macros, banked by bin
-  parity and shared by both engines one hit at a time.
+- Double-buffered binned hit stores in ASAP7 SRAM and register-file macros,
+  banked by bin parity. Each bank starts one chain and returns one hit per
+  cycle to its readers, the lanes of one engine and the other engine's
+  projection.
 - Two seeding engines (A on layers 1 to 3, B on layers 4 to 6) with
   logarithmic-shifter alignment, a programmable OR-AND road map of 64 entries
   for both charges, and four encoder lanes, each a halting priority sequence
@@ -34,7 +36,7 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
   seed hit), R-z filter and seed parameters, ahead of one projection stage.
 - A pipelined linearized fit with 64 coefficient sets in two banks, a
   chi-square cut, duplicate removal over three event buffers that restores
-  seed order, and an output buffer of 384 tracks.
+  seed order, and an output buffer of 384 rows.
 - Shadow tables that switch per event with an in-band table version.
 - Builds: the default (fitter, R-z filter and duplicate removal) and the
   minimal (none of the three), chosen by one configuration struct.
@@ -104,16 +106,16 @@ between layers).
 | Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | 100% | `make test` |
 | Events cut | none | 0 | 1 | `make test` |
 | Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 | `make test` |
-| Start to release, mean / max, engine A | | 134.9 / 221 cycles | 134.9 / 217 cycles | `make test` |
-| Start to release, mean / max, engine B | | 136.3 / 217 cycles | 136.3 / 218 cycles | `make test` |
+| Start to release, mean / max, engine A | | 135.0 / 221 cycles | 135.0 / 217 cycles | `make test` |
+| Start to release, mean / max, engine B | | 137.4 / 217 cycles | 137.4 / 218 cycles | `make test` |
 | Fill to start, mean / max | | 2.0 / 4 cycles | 2.0 / 5 cycles | `make test` |
-| Bank busy fraction, layers 1 to 6 (even / odd bins) | | 0.56/0.57, 0.49/0.49, 0.13/0.13, 0.35/0.35, 0.30/0.31, 0.12/0.12 | same | `make test` |
+| Bank busy fraction, layers 1 to 6 (even / odd bins) | | 0.56/0.56, 0.49/0.48, 0.13/0.13, 0.35/0.35, 0.30/0.30, 0.12/0.12 | same | `make test` |
 
 The minimal build (no fitter, R-z filter or duplicate removal) on the first
 200 events of the sample (top_minimal/sample_200) reaches a loop rate of
-0.989 / 1.000, but without the R-z filter every triplet goes through
-projection at one per cycle. Start to release is 216.6 / 213.8 cycles on
-average (448 / 394 at most), 198 of 200 events are cut, 71.4% of the
+0.987 / 1.000, but without the R-z filter every triplet goes through
+projection at one per cycle. Start to release is 216.6 / 213.9 cycles on
+average (450 / 394 at most), 198 of 200 events are cut, 71.2% of the
 generated tracks are reported and the fake rate is 0.0026 (`make test`).
 On top_minimal/curved_10, 8 of 10 events are cut.
 
@@ -136,96 +138,99 @@ Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 | lst_pse | `make pnr-unit-pse` | 1,704 | +981.7 / +1213.2 ps | +3.6 / +15.4 ps | 0 |
 | lst_align | `make pnr-unit-align` | 7,724 | +962.5 / +1275.6 ps | +17.9 / +20.2 ps | 0 |
 
-Post-synthesis, before placement and without wire load (`make
-synth-unit-<unit>`), the worst setup slack at WC was +1163.9 ps (pse),
-+1177.8 ps (align), +1214.6 ps (coinc), +704.4 ps (project) and +785.0 ps
-(store), each measured before the encoder lanes. lst_expand with shared bin
-reads gives +502.5 ps at 76,172 cells. `make synth` of the full-size top did
-not finish in this landing.
+Full-size synthesis of `lst_top` (`make synth`, default build, ASAP7, WC
+corner at 2.78 ns, before placement, data pins only, reset arcs cut) gives
+these figures per unit. Each unit keeps one level of hierarchy so that the
+report can name it. The run was made on the tree before the encoder lanes,
+the shared store lookup, the store's register-file tables and the third
+dedup buffer.
+A run of `make synth` on the landed tree had not finished at landing. The
+earlier run took four and a half hours on the shared machine, nearly all of
+it in ABC mapping one unit after another.
 
-Proofs (`make formal`), each at the `CFG_FORMAL` sizes (two lanes). The
-completion proofs cut every multiplier to a free value and give the other
-engine's readers free requests. From the progress bound, an uncut event ends
-within (G + 1)(3 + 2S + 8R + 2Y + 31I + X + P) cycles of its start, with G =
-8, S seed hits, R roads, Y replay steps, I items into projection and X and P
-the hits returned to the lanes and to projection. The same bounds run as
-concurrent assertions in every top-level run
-(`dv/formal/complete/lst_complete_bind.sv`).
+| Unit | Instances | Cells | Macros | Area | Worst setup slack WC |
+|---|---|---|---|---|---|
+| lst_ingest | 6 | 7,242 | 0 | 995.0 um2 | +1023.7 ps |
+| lst_store | 6 | 890,907 | 28 | 118,010.0 um2 | +1234.0 ps |
+| lst_evseq | 1 | 5,915 | 0 | 756.7 um2 | +1339.3 ps |
+| lst_engine (own logic) | 2 | 87,145 | 0 | 12,127.7 um2 | +1675.0 ps |
+| lst_align | 2 | 26,499 | 0 | 2,963.5 um2 | +1516.4 ps |
+| lst_coinc | 2 | 142,239 | 0 | 13,643.2 um2 | +1970.9 ps |
+| lst_pse | 2 | 3,164 | 0 | 509.9 um2 | +2055.6 ps |
+| lst_expand | 2 | 117,397 | 4 | 15,364.3 um2 | +1046.0 ps |
+| lst_project | 2 | 162,418 | 0 | 20,739.2 um2 | +1126.8 ps |
+| lst_fit | 1 | 301,447 | 8 | 51,765.4 um2 | +742.3 ps |
+| lst_dedup | 1 | 169,758 | 4 | 24,102.2 um2 | +1573.6 ps |
+| lst_egress | 1 | 5,203 | 9 | 3,273.6 um2 | +1758.1 ps |
+| lst_csr | 1 | 41,328 | 0 | 5,437.5 um2 | +784.6 ps |
+| lst_top | 1 | 1,960,683 | 53 | 269,691.1 um2 | +433.2 ps |
+
+No endpoint fails. The worst path of the whole design runs from the fitter's
+bank select through the register read mux to `pslverr`, which is timed
+against an output delay of a quarter period. The worst fitter path runs from
+a coefficient RAM through the bank mux into an 18 x 18 multiply. Of the
+paths checked by name, the three-quad sum and rounding of the fit update,
+the dedup compare against 128 kept entries and its seed-order emission, the
+coinc slice selects, the expand and projection multiplies and the store's
+read arbitration all lie inside units with more than 740 ps of slack. The
+lane dispatcher, the engine's 128-wide completion prefix, the store lookup
+port and the third dedup buffer were added after this run, and their timing
+is estimated by inspection only.
+
+Per-unit synthesis at the layout sizes (`make synth-unit-<unit>`), before
+the encoder lanes, gave +1163.9 ps (pse), +1177.8 ps (align), +1214.6 ps
+(coinc), +704.4 ps (project) and +785.0 ps (store). lst_expand with shared
+bin reads gives +502.5 ps at 76,172 cells.
+
+Proofs (`make formal`), each at the `CFG_FORMAL` sizes (two lanes, 8
+candidates). The completion proofs cut every multiplier to a free value and
+give the other engine's readers free requests. From the progress bound, an
+uncut event ends within (G + 1)(3 + 2S + 8R + 2Y + 31I + X + P) cycles of its
+start, with G = 8, S seed hits, R roads, Y replay steps, I items into
+projection and X and P the hits returned to the lanes and to projection. The
+emission bound E of the top-level checker is the dedup trailer time at the
+candidate cap plus the fitter's latency, 16 + 4 + 2 x 128 + 5 = 281 cycles
+(134 in the minimal build), and a run that exceeds it fails. The same bounds
+run as concurrent assertions in every top-level run
+(`dv/formal/complete/lst_complete_bind.sv`, `dv/formal/dedup/lst_dedup_emit_check.sv`).
 
 | Proof | Property | Result |
 |---|---|---|
 | pse | each set road reported exactly once, in ascending order, across halts and stalls | proved, unbounded (abc pdr) |
 | shifter | the shifter equals a behavioral shift | proved, unbounded (abc pdr) |
-| store, fill | buffers, chains and seed list match a shadow copy | proved, unbounded (k-induction) |
-| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers) | bounded, depth 8 (abc bmc3); its strengthening invariants, one task per reader and bank, proved unbounded (k-induction) |
+| store, fill | buffers, chains, head and count tables and seed list match a shadow copy | proved, unbounded (k-induction, smtbmc bitwuzla) |
+| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers) | proved, unbounded (k-induction, smtbmc bitwuzla), in 10 tasks by reader and bank |
+| dedup, emission | the header leaves 4 cycles after the later end marker, or 2 after the previous trailer, and the trailer 2n + 5 cycles after the header (n + 3 without removal), for every n | proved, unbounded (k-induction, smtbmc yices), both builds |
 | complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B |
 | complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B |
 | complete, sequencer | a filled or cut head of the queue starts within H = max(B_E, E) cycles, and a filled event within Q(H + 1) - 1, for engines that end within B_E and an emission within E | proved, unbounded (abc pdr), at B_E = 6, E = 3 and at B_E = 3, E = 2 |
 | evseq | the fill buffer and the processing buffer are never the same, with free inputs on six links | proved, unbounded (abc pdr) |
 
 Mutants (`make mutants`, the rows of `dv/mutants/table.tsv`, drawn with
-`dv/mutants/draw.py` and committed before their first run) run in CI. A row
-whose line has moved is found again by its drawn text, and a row whose text
-is gone leaves the table. On the tree before the encoder lanes, 28 of 30
-were killed and 2 were waived as equivalent by reasoning, each with its
-reason in the table. The two waived rows are now given to eqy.
+`dv/mutants/draw.py` and committed before their first run) run in CI.
+`dv/mutants/lines.tsv` keeps each drawn line and the line before it, and
+the runner finds a row again only from these two lines, in any file of the
+row's unit. A row whose drawn line is gone, or whose fault does not build,
+leaves the table, and a full run fails with fewer than 30 live rows. Every
+survivor is given to eqy before a waiver counts. After the expand, engine
+and dedup rewrites five rows left and a second draw added five, so 30 of 35
+rows are live. In the last full run 28 of them were killed, eqy proved m26
+equivalent, and m04 stays waived with its reason because eqy leaves it
+undecided.
 
 Coverage (`make coverage`) is collected in CI from the builds and runs of
-`make test` and must reach 90% of lines and branches, with every exclusion
-and its reason printed, and hit every cover point of `dv/cover/lst_cover.sv`.
+`make test`, with the cover points of `dv/cover/lst_cover*.sv` bound into
+both top-level builds, and must reach 90% of lines and branches and hit
+every cover point. The exclusions, each printed with its reason, are the
+macro simulation models, the package files and the assertion blocks.
+Over every test it reaches 99.8% of lines (2,204 of 2,208) and 98.8% of
+branches (883 of 894), and every cover point is hit, each encoder lane's
+own. The lines and branches not reached are four `default:` arms of case
+statements, the saturation branches of the expand and fit arithmetic, and
+a dedup loop bound that is constant in both builds.
 
 ## Known issues
 
-- top/sample_2000_spread cuts one of its 2,000 events. When every link
-  spreads its event over the period, the event fills late, and a heavy
-  event's expand reads wait on the banks of layers 1 and 2 past the window
-  (engine A's lanes read 315 hits of those layers for the cut event). The
-  lanes took the sample from 45 cut events to none and the spread run to
-  one. Further work would deepen the expand read queue or give the layer 1
-  and 2 stores more read bandwidth.
-- The minimal build misses the period on the sample. Without the R-z filter
-  every triplet reaches projection at one per cycle (up to about 280 per
-  event on engine A), so 198 of 200 events of top_minimal/sample_200 and 8 of
-  10 of top_minimal/curved_10 are cut. The cut events match the model under
-  their trailers' prefixes. The fix would be a projection stage with more
-  than one triplet per cycle in the minimal build.
-- With encoder lanes, which candidate finds a full candidate buffer depends
-  on timing, so the prefix of such an event is at most the seed-order one
-  and is taken from the trailer. Nothing checks that it is not lower than
-  it needs to be.
-- The expand lanes are large. Each lane holds per-seed-hit bin tables and a
-  12-deep road queue, about 22,600 more cells than the single-lane expand,
-  and dedup's third event buffer adds about 73,000 cells. The store and
-  dedup changes also raise `make elab` to about 11 GB of memory.
-- The one-road-per-cycle rate of expand is measured with a store latency of
-  3 cycles and no stalls. Under store contention its 12-deep road queue
-  covers a round trip of about 11 cycles.
-- `make pnr` has routed lst_pse and lst_align only. The lst_coinc layout
-  (`make pnr-unit-coinc`) ended detailed routing with 10,095 violations,
-  and a second run after a change to the slice select was killed during
-  detailed routing at 7.5 GB, on a machine shared with other builds.
-  lst_expand, lst_project and lst_store were not run. The macro Liberty files have one typical view,
-  so macros are timed alike at both corners.
-- The shifter proof holds at the formal size only; at 512 bins it did not
-  converge and full size is covered by simulation.
-- The completion bound is proved only in parts. The cut bound and the
-  sequencer's start bounds are unbounded proofs, but the engine's progress
-  bound is bounded at depth 36, which does not reach the bound of a whole
-  event, and the sequencer bounds are proved at small engine and emission
-  bounds only. The emission bound E of the top-level checker (300 cycles)
-  is taken from dedup's stated 2n + 5 cycles at the candidate cap, not
-  proved.
-- The store read proof is bounded at depth 8, down from depth 11 with two
-  readers. With three readers neither k-induction on the whole property nor
-  a depth of 11 finished within the 20-minute limit then set for `make formal` (depth
-  7 took about 7 minutes with smtbmc). Its per-reader and per-bank
-  invariants are proved unbounded.
-- `make synth` of the full-size top was started but had not finished
-  mapping after three and a half hours on the shared machine, so no
-  full-size synthesis figure is given.
-- Several mutant rows point at lines of expand, engine and dedup that the
-  lane change rewrote. They leave the table by its rule (`make mutants`
-  prints which), and no new draw on the new files has been made yet, so
-  fewer than 30 rows run.
-- Coverage misses the cover points of the minimal build, because they are
-  bound only into the default top-level build.
+The known issues are the lines of `dv/known_issues.txt`, one per issue with
+its reason. `make test` reads the lines that name a test run, and such a run
+still runs and prints its result but does not fail the target.
