@@ -2,10 +2,16 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # No reset tree exists before placement, so the unbuffered reset nets are
-# left out here and timed in the layout instead. The port is cut, and the
-# recovery and removal checks of the synchronized reset are switched off.
+# left out here and timed in the layout instead. Paths from the reset port
+# are cut and recovery and removal checks are switched off. The arcs of the
+# reset synchronizer are disabled, because the slew of its unbuffered net
+# would otherwise spread into every gate that also takes the reset as data.
 set_false_path -from [get_ports rst_n]
 set sta_recovery_removal_checks_enabled 0
+set reset_cells [get_cells -quiet *reset_sync*]
+if {[llength $reset_cells] > 0} {
+  set_disable_timing $reset_cells
+}
 
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
