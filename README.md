@@ -55,7 +55,9 @@ make -k -j "$(nproc)" MUTANT_JOBS=4 test coverage formal mutants
 make -s summary
 ```
 
-`make elab` runs alone because it needs about 11 GB of memory.
+`make elab` runs alone because it needs about 11 GB of memory. On a clean
+clone, `.ci/run` took 27 minutes (1,617 s) on this 8-core machine, with a
+full-size synthesis running beside it, and `make mutants` finished last.
 
 - `make lint`: Verilator `-Wall` and slang on the default and minimal builds,
   with the waivers in `rtl/lint.vlt`.
