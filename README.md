@@ -73,7 +73,7 @@ full-size synthesis running beside it, and `make mutants` finished last.
   and print their result but do not fail the target.
 - `make coverage`: line and branch coverage over every test, collected from
   the same builds and runs as `make test`, with the cover points of
-  `dv/cover/lst_cover.sv`. It fails under 90% or on a missed cover point.
+  `dv/cover/lst_cover*.sv`. It fails under 90% or on a missed cover point.
 - `make formal`: the SymbiYosys proofs under `dv/formal`, each stopped and
   failed after 30 minutes.
 - `make mutants`: the one-line faults of `dv/mutants/table.tsv`, each run
