@@ -143,41 +143,46 @@ Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 Full-size synthesis of `lst_top` (`make synth`, default build, ASAP7, WC
 corner at 2.78 ns, before placement, data pins only, reset arcs cut) gives
 these figures per unit. Each unit keeps one level of hierarchy so that the
-report can name it. The run was made on the tree before the encoder lanes,
-the shared store lookup, the store's register-file tables and the third
-dedup buffer.
-A run of `make synth` on the landed tree had not finished at landing. The
-earlier run took four and a half hours on the shared machine, nearly all of
-it in ABC mapping one unit after another.
+report can name it. The run took 2 hours 3 minutes, nearly all of it in ABC
+mapping one unit after another. It was made on the landed tree except for
+one later edit, which selects a store table slot with a mux instead of a
+multiplied index and computes the same function.
 
 | Unit | Instances | Cells | Macros | Area | Worst setup slack WC |
 |---|---|---|---|---|---|
-| lst_ingest | 6 | 7,242 | 0 | 995.0 um2 | +1023.7 ps |
-| lst_store | 6 | 890,907 | 28 | 118,010.0 um2 | +1234.0 ps |
-| lst_evseq | 1 | 5,915 | 0 | 756.7 um2 | +1339.3 ps |
-| lst_engine (own logic) | 2 | 87,145 | 0 | 12,127.7 um2 | +1675.0 ps |
-| lst_align | 2 | 26,499 | 0 | 2,963.5 um2 | +1516.4 ps |
-| lst_coinc | 2 | 142,239 | 0 | 13,643.2 um2 | +1970.9 ps |
-| lst_pse | 2 | 3,164 | 0 | 509.9 um2 | +2055.6 ps |
-| lst_expand | 2 | 117,397 | 4 | 15,364.3 um2 | +1046.0 ps |
-| lst_project | 2 | 162,418 | 0 | 20,739.2 um2 | +1126.8 ps |
-| lst_fit | 1 | 301,447 | 8 | 51,765.4 um2 | +742.3 ps |
-| lst_dedup | 1 | 169,758 | 4 | 24,102.2 um2 | +1573.6 ps |
-| lst_egress | 1 | 5,203 | 9 | 3,273.6 um2 | +1758.1 ps |
-| lst_csr | 1 | 41,328 | 0 | 5,437.5 um2 | +784.6 ps |
-| lst_top | 1 | 1,960,683 | 53 | 269,691.1 um2 | +433.2 ps |
+| lst_ingest | 6 | 7,498 | 0 | 1,026.3 um2 | +1017.6 ps |
+| lst_store | 6 | 118,300 | 52 | 33,079.7 um2 | +1129.7 ps |
+| lst_evseq | 1 | 6,005 | 0 | 755.5 um2 | +1294.5 ps |
+| lst_engine (own logic) | 2 | 98,015 | 0 | 13,805.3 um2 | +1754.0 ps |
+| lst_align | 2 | 26,449 | 0 | 2,974.3 um2 | +1533.3 ps |
+| lst_coinc | 2 | 142,407 | 0 | 13,680.4 um2 | +2001.0 ps |
+| lst_pse | 8 | 20,472 | 0 | 2,836.3 um2 | +2121.2 ps |
+| lst_expand | 8 | 739,172 | 24 | 102,097.5 um2 | +999.2 ps |
+| lst_project | 2 | 164,739 | 0 | 20,948.0 um2 | +1166.3 ps |
+| lst_fit | 1 | 300,400 | 8 | 51,628.5 um2 | +740.5 ps |
+| lst_dedup | 1 | 251,747 | 6 | 37,190.1 um2 | +1741.8 ps |
+| lst_egress | 1 | 5,158 | 9 | 3,270.2 um2 | +1693.8 ps |
+| lst_csr | 1 | 41,207 | 0 | 5,495.1 um2 | +740.4 ps |
+| lst_top | 1 | 1,921,606 | 99 | 288,791.4 um2 | +390.6 ps |
 
-No endpoint fails. The worst path of the whole design runs from the fitter's
-bank select through the register read mux to `pslverr`, which is timed
-against an output delay of a quarter period. The worst fitter path runs from
-a coefficient RAM through the bank mux into an 18 x 18 multiply. Of the
-paths checked by name, the three-quad sum and rounding of the fit update,
-the dedup compare against 128 kept entries and its seed-order emission, the
-coinc slice selects, the expand and projection multiplies and the store's
-read arbitration all lie inside units with more than 740 ps of slack. The
-lane dispatcher, the engine's 128-wide completion prefix, the store lookup
-port and the third dedup buffer were added after this run, and their timing
-is estimated by inspection only.
+No endpoint fails, so no path needed an RTL fix. The worst path of the
+whole design runs from the fitter's bank select through the register read
+mux to `pslverr`, which is timed against an output delay of a quarter
+period. The worst fitter path runs from a coefficient RAM through the bank
+mux into an 18 x 18 multiply, and the worst expand path from the engine
+tables into the seed-parameter multiply of a lane. The paths checked by
+name all lie inside units with at least 740 ps of slack: the three-quad sum
+and rounding of the fit update, the dedup compare against 128 kept entries
+and its seed-order emission, the coinc slice selects, the engine's
+completion prefix and lane dispatcher, the expand and projection
+multiplies, and the store's lookup port and read arbitration. The store's
+worst path runs from a projection job queue through the lookup port to a
+table macro's read address.
+
+Before the encoder lanes, the shared store lookup, the store's register-file
+tables and the third dedup buffer, the same run gave 1,960,683 cells and
++433.2 ps. The six stores then held their tables in flops (890,907 cells),
+and the single-lane expand of both engines came to 117,397 cells.
 
 Per-unit synthesis at the layout sizes (`make synth-unit-<unit>`), before
 the encoder lanes, gave +1163.9 ps (pse), +1177.8 ps (align), +1214.6 ps
