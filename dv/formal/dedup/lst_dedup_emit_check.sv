@@ -70,14 +70,12 @@ module lst_dedup_emit_check
   age_t                    since_trailer;
   logic                    head_due;
   age_t                    tail_due;
-  age_t                    tail_max;
 
   assign header = out_valid && (out.kind == ITEM_START);
   assign trailer = out_valid && (out.kind == ITEM_END);
   assign track = out_valid && (out.kind == ITEM_CAND);
   assign em_count = count[em_slot];
   assign tail_due = tail_bound(em_count);
-  assign tail_max = tail_bound(em_count);
 
   // Header 4 cycles after the later END, or 2 after the last trailer
   assign head_due = closed[em_slot] && !in_body && (close_age[em_slot] >= age_t'(4))
@@ -165,7 +163,7 @@ module lst_dedup_emit_check
   a_trailer_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) trailer |-> in_body && body_age == tail_due);
   a_trailer_in_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) in_body |-> body_age <= tail_max);
+  assert property (@(posedge clk) disable iff (!rst_n) in_body |-> body_age <= tail_due);
   a_track_in_event :
   assert property (@(posedge clk) disable iff (!rst_n) track |-> in_body);
   a_emitted_at_trailer :

@@ -256,7 +256,7 @@ module lst_dedup_fv
       assert (!u_check.header || u_check.head_due);
       assert (!(u_check.in_body && (u_check.body_age >= u_check.tail_due)) || u_check.trailer);
       assert (!u_check.trailer || (u_check.in_body && (u_check.body_age == u_check.tail_due)));
-      assert (!u_check.in_body || (u_check.body_age <= u_check.tail_max));
+      assert (!u_check.in_body || (u_check.body_age <= u_check.tail_due));
       assert (!u_check.track || u_check.in_body);
       assert (ev_emitted == u_check.trailer);
     end
