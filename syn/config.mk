@@ -33,7 +33,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 else
 export DESIGN_NAME   = lst_$(LST_UNIT)_layout
 export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(LST_COMMON) $(LST_UNIT_FILES_$(LST_UNIT))) \
-                       $(LST_SYN)/$(DESIGN_NAME).sv
+                       $(LST_SYN)/lst_layout_reg.sv $(LST_SYN)/$(DESIGN_NAME).sv
 endif
 
 export SDC_FILE = $(LST_SYN)/lst.sdc

@@ -1,13 +1,18 @@
-// Layout top of lst_coinc at the reduced layout size.
+// Layout top of lst_coinc at the reduced layout size, with the map in flops.
 module lst_coinc_layout
   import lst_pkg::*;
 #(
-    localparam lst_cfg_t CFG = CFG_LAYOUT
+    localparam lst_cfg_t    CFG    = CFG_LAYOUT,
+    localparam int unsigned MAP_AW = $clog2(ENTRIES)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         flush,
-    input lst_map_entry_t [ENTRIES-1:0] map,
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // MAP LOAD
+    input logic                  map_write,
+    input logic     [MAP_AW-1:0] map_addr,
+    input lst_map_entry_t        map_data,
 
     input  logic                               in_valid,
     output logic                               in_ready,
@@ -20,6 +25,22 @@ module lst_coinc_layout
     output lst_seedctx_t                      out_ctx,
     output logic         [CFG.road_count-1:0] roads
 );
+
+  // The engine holds the active map in its table register, so the unit is
+  // placed with the map in flops rather than on 1,500 pins
+  lst_map_entry_t [ENTRIES-1:0] map;
+
+  lst_layout_reg #(
+      .WIDTH ($bits(map)),
+      .WORD_W($bits(lst_map_entry_t))
+  ) u_map (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(map_write),
+      .addr (map_addr),
+      .data (map_data),
+      .q    (map)
+  );
 
   lst_coinc #(
       .CFG(CFG)
