@@ -1,6 +1,8 @@
 // Shared configuration, field widths, tables and unit-boundary structs.
 package lst_pkg;
 
+  localparam int unsigned LAYERS = 6;
+
   // CONFIGURATION
   typedef struct packed {
     int unsigned bin_count;        // bins per layer bitmap
@@ -15,6 +17,8 @@ package lst_pkg;
     int unsigned seed_fifo_depth;  // expand -> project
     int unsigned cand_fifo_depth;  // project -> fit
     int unsigned egress_rows;      // track rows in the egress buffer
+    int unsigned proj_ways;        // projection ways per engine
+    logic [LAYERS-1:0][2:0] read_copies;  // store read copies, layer 1 at index 0
     bit          fit_en;
     bit          rz_en;
     bit          dedup_en;
@@ -33,6 +37,8 @@ package lst_pkg;
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
+      proj_ways: 1,
+      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -51,8 +57,71 @@ package lst_pkg;
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
+      proj_ways: 2,
+      read_copies: {3'd2, 3'd2, 3'd2, 3'd2, 3'd2, 3'd2},
       fit_en: 1'b0,
       rz_en: 1'b0,
+      dedup_en: 1'b0
+  };
+
+  // Builds that leave out one of the three stages
+  localparam lst_cfg_t CFG_NO_FIT = '{
+      bin_count: 512,
+      road_count: 128,
+      window_size: 128,
+      hit_count: 128,
+      cand_count: 128,
+      eta_count: 4,
+      coef_w: 18,
+      lanes: 4,
+      road_fifo_depth: 8,
+      seed_fifo_depth: 8,
+      cand_fifo_depth: 4,
+      egress_rows: 384,
+      proj_ways: 1,
+      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      fit_en: 1'b0,
+      rz_en: 1'b1,
+      dedup_en: 1'b1
+  };
+
+  localparam lst_cfg_t CFG_NO_RZ = '{
+      bin_count: 512,
+      road_count: 128,
+      window_size: 128,
+      hit_count: 128,
+      cand_count: 128,
+      eta_count: 4,
+      coef_w: 18,
+      lanes: 4,
+      road_fifo_depth: 8,
+      seed_fifo_depth: 8,
+      cand_fifo_depth: 4,
+      egress_rows: 384,
+      proj_ways: 2,
+      read_copies: {3'd2, 3'd2, 3'd2, 3'd2, 3'd2, 3'd2},
+      fit_en: 1'b1,
+      rz_en: 1'b0,
+      dedup_en: 1'b1
+  };
+
+  localparam lst_cfg_t CFG_NO_DEDUP = '{
+      bin_count: 512,
+      road_count: 128,
+      window_size: 128,
+      hit_count: 128,
+      cand_count: 128,
+      eta_count: 4,
+      coef_w: 18,
+      lanes: 4,
+      road_fifo_depth: 8,
+      seed_fifo_depth: 8,
+      cand_fifo_depth: 4,
+      egress_rows: 384,
+      proj_ways: 1,
+      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      fit_en: 1'b1,
+      rz_en: 1'b1,
       dedup_en: 1'b0
   };
 
@@ -70,6 +139,8 @@ package lst_pkg;
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
+      proj_ways: 1,
+      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -89,6 +160,8 @@ package lst_pkg;
       seed_fifo_depth: 2,
       cand_fifo_depth: 2,
       egress_rows: 24,
+      proj_ways: 1,
+      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -97,7 +170,6 @@ package lst_pkg;
   // FIELD WIDTHS
   // Port structs are sized for the default build. Smaller builds use the
   // low part of each field, so every build shares one set of structs.
-  localparam int unsigned LAYERS = 6;
   localparam int unsigned PHI_W = 16;
   localparam int unsigned Z_W = 12;
   localparam int unsigned TAG_W = 8;
@@ -236,7 +308,21 @@ package lst_pkg;
     par_t tanl;
   } lst_par_t;
 
-  // expand -> project
+  // expand lane -> seed-parameter stage
+  typedef struct packed {
+    cnt_t              seed_idx;
+    logic [ROAD_W-1:0] road;
+    logic              last;      // last item of this seed hit
+    logic              none;      // no triplet, only closes the seed hit
+    lst_hit_t          hit_s;
+    lst_hit_t          hit_x;
+    lst_hit_t          hit_y;
+    bin_t              ka;
+    bin_t              kb;
+    bin_t              kc;
+  } lst_triplet_t;
+
+  // seed-parameter stage -> project
   typedef struct packed {
     cnt_t              seed_idx;
     logic [ROAD_W-1:0] road;
@@ -390,6 +476,17 @@ package lst_pkg;
     logic      dropped;  // no room for header and trailer
     lst_mark_t mark;
   } lst_evstat_t;
+
+  // STORE READERS
+  // A layer's readers are its own engine's lanes (X and Y layers only),
+  // then the other engine's projection ways. Lanes alternate over the read
+  // copies from copy 0 and ways from the last copy down, because dispatch
+  // favours the low lanes and the low copies would otherwise carry more.
+  function automatic int unsigned reader_copy(input int unsigned copies, input int unsigned lanes,
+                                              input int unsigned reader);
+    if (reader < lanes) return reader % copies;
+    return copies - 1 - (reader - lanes) % copies;
+  endfunction
 
   // REGISTER MAP (byte addresses)
   localparam logic [APB_AW-1:0] REG_ID = 16'h0000;
