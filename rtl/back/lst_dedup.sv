@@ -51,20 +51,20 @@ module lst_dedup
 
   // Fields compared across the buffer, kept in flops
   typedef struct packed {
-    logic                 engine;
-    cnt_t                 seed;
-    logic [CHI_W-1:0]     chi2;
-    logic [LAYERS-1:0]    mask;
-    hit_id_t [LAYERS-1:0] id;
+    logic             engine;
+    cnt_t             seed;
+    logic [CHI_W-1:0] chi2;
   } entry_t;
 
-  // Fields read only for output, kept in RAM
+  // Fields read one candidate at a time, kept in RAM
   typedef struct packed {
-    logic [ROAD_W-1:0] road;
-    bin_t              ka;
-    bin_t              kb;
-    bin_t              kc;
-    lst_par_t          par;
+    logic [ROAD_W-1:0]    road;
+    bin_t                 ka;
+    bin_t                 kb;
+    bin_t                 kc;
+    lst_par_t             par;
+    logic [LAYERS-1:0]    mask;
+    hit_id_t [LAYERS-1:0] id;
   } payload_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -179,14 +179,14 @@ module lst_dedup
   assign in_entry.engine = in_engine;
   assign in_entry.seed = in_seed;
   assign in_entry.chi2 = in_q.cand.chi2;
-  assign in_entry.mask = in_q.cand.mask;
-  assign in_entry.id = in_q.cand.id;
 
   assign in_payload.road = in_q.cand.road;
   assign in_payload.ka = in_q.cand.ka;
   assign in_payload.kb = in_q.cand.kb;
   assign in_payload.kc = in_q.cand.kc;
   assign in_payload.par = in_q.cand.par;
+  assign in_payload.mask = in_q.cand.mask;
+  assign in_payload.id = in_q.cand.id;
 
   // ORDER OF AN ARRIVAL
   // Output order is engine, then seed index, then arrival. Rank is
@@ -431,9 +431,18 @@ module lst_dedup
   end
 
   // EVENT BUFFERS
+  // The survivor pass and the output pass read the emitting buffer's RAM in
+  // turn, never in the same cycle.
   logic              rd_en;
   logic     [IW-1:0] rd_slot;
-  payload_t          o2_payload;
+  logic              survive_rd_en;
+  logic     [IW-1:0] survive_rd_slot;
+  logic              o1_rd_en;
+  logic     [IW-1:0] o1_rd_slot;
+  payload_t          rd_data;
+
+  assign rd_en   = survive_rd_en || o1_rd_en;
+  assign rd_slot = survive_rd_en ? survive_rd_slot : o1_rd_slot;
 
   for (genvar b = 0; b < BUFS; b++) begin : g_buf
     lst_dedup_buffer #(
@@ -466,20 +475,10 @@ module lst_dedup
     );
   end
 
-  assign o2_payload = payload_t'(rd_payload[em_sel]);
+  assign rd_data = payload_t'(rd_payload[em_sel]);
 
   // SURVIVAL
   if (CFG.dedup_en) begin : g_dedup
-    logic    [N-1:0][LAYERS-1:0] em_mask;
-    hit_id_t [N-1:0][LAYERS-1:0] em_id;
-
-    always_comb begin
-      for (int j = 0; j < N; j++) begin
-        em_mask[j] = em_entry[j].mask;
-        em_id[j]   = em_entry[j].id;
-      end
-    end
-
     lst_dedup_survive #(
         .CFG(CFG)
     ) u_survive (
@@ -491,9 +490,11 @@ module lst_dedup
         .valid     (em_valid),
         .eligible  (eligible),
         .rank      (em_rank),
-        .mask      (em_mask),
-        .id        (em_id),
         .threshold (dup_n[em_sel]),
+        .rd_en     (survive_rd_en),
+        .rd_slot   (survive_rd_slot),
+        .rd_mask   (rd_data.mask),
+        .rd_id     (rd_data.id),
         .kept      (kept),
         .busy      (survive_busy)
     );
@@ -506,14 +507,17 @@ module lst_dedup
       assign unused_dup[b] = ^dup_n[b];
     end
 
-    assign unused_rank  = ^{em_rank, rank_total};
-    assign survive_busy = 1'b0;
-    assign kept         = eligible;
+    assign unused_rank     = ^{em_rank, rank_total};
+    assign survive_busy    = 1'b0;
+    assign survive_rd_en   = 1'b0;
+    assign survive_rd_slot = '0;
+    assign kept            = eligible;
   end
 
   // OUTPUT ORDER
   // Stage 1 finds the entry at output position step, stage 2 reads its
-  // payload and fields, stage 3 registers the item.
+  // payload and hits from RAM and its fields from flops, stage 3 registers
+  // the item.
   logic           o1_kept_read;
   logic   [N-1:0] o1_hit;
   logic           o2_valid;
@@ -536,19 +540,19 @@ module lst_dedup
   end
 
   always_comb begin
-    rd_slot      = '0;
+    o1_rd_slot   = '0;
     o1_entry     = '0;
     o1_kept_read = 1'b0;
     for (int j = 0; j < N; j++) begin
       if (o1_hit[j]) begin
-        rd_slot      = rd_slot | IW'(j);
+        o1_rd_slot   = o1_rd_slot | IW'(j);
         o1_entry     = o1_entry | em_entry[j];
         o1_kept_read = o1_kept_read | kept[j];
       end
     end
   end
 
-  assign rd_en = o1_valid;
+  assign o1_rd_en = o1_valid;
 
   always_ff @(posedge clk) begin
     o2_kept  <= o1_kept_read;
@@ -563,14 +567,14 @@ module lst_dedup
     out_next.kind          = ITEM_CAND;
     out_next.cand.engine   = o2_entry.engine;
     out_next.cand.seed_idx = o2_entry.seed;
-    out_next.cand.road     = o2_payload.road;
-    out_next.cand.ka       = o2_payload.ka;
-    out_next.cand.kb       = o2_payload.kb;
-    out_next.cand.kc       = o2_payload.kc;
-    out_next.cand.par      = o2_payload.par;
+    out_next.cand.road     = rd_data.road;
+    out_next.cand.ka       = rd_data.ka;
+    out_next.cand.kb       = rd_data.kb;
+    out_next.cand.kc       = rd_data.kc;
+    out_next.cand.par      = rd_data.par;
     out_next.cand.chi2     = o2_entry.chi2;
-    out_next.cand.mask     = o2_entry.mask;
-    out_next.cand.id       = o2_entry.id;
+    out_next.cand.mask     = rd_data.mask;
+    out_next.cand.id       = rd_data.id;
     if (em_head || em_tail) begin
       out_next      = '0;
       out_next.kind = em_head ? ITEM_START : ITEM_END;
@@ -622,6 +626,8 @@ module lst_dedup
   a_one_item :
   assert property (@(posedge clk) disable iff (!rst_n)
     (em_head || em_tail) |-> !(o2_valid && o2_kept));
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(survive_rd_en && o1_rd_en));
 `endif
 
 endmodule

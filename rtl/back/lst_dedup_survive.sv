@@ -13,40 +13,56 @@ module lst_dedup_survive
     input logic          step_valid,
     input logic [IW-1:0] step,        // rank taken this cycle
 
-    input logic    [N-1:0]             valid,
-    input logic    [N-1:0]             eligible,
-    input logic    [N-1:0][    IW-1:0] rank,
-    input logic    [N-1:0][LAYERS-1:0] mask,
-    input hit_id_t [N-1:0][LAYERS-1:0] id,
-    input logic    [  2:0]             threshold,
+    input logic [N-1:0]         valid,
+    input logic [N-1:0]         eligible,
+    input logic [N-1:0][IW-1:0] rank,
+    input logic [  2:0]         threshold,
+
+    // hits of the candidate of this rank, from the buffer RAM a cycle later
+    output logic                 rd_en,
+    output logic    [    IW-1:0] rd_slot,
+    input  logic    [LAYERS-1:0] rd_mask,
+    input  hit_id_t [LAYERS-1:0] rd_id,
 
     output logic [N-1:0] kept,
     output logic         busy   // a decision is still on its way to kept
 );
 
-  // STAGE 1: ENTRY OF THIS RANK
-  logic    [     N-1:0] match;
-  logic    [LAYERS-1:0] match_mask;
-  hit_id_t [LAYERS-1:0] match_id;
-  logic                 sv1_valid;
-  logic    [     N-1:0] sv1_sel;
-  logic                 sv1_elig;
-  logic    [LAYERS-1:0] sv1_mask;
-  hit_id_t [LAYERS-1:0] sv1_id;
+  // STAGE 1: SLOT OF THIS RANK
+  logic [N-1:0] match;
+  logic         sv1_valid;
+  logic [N-1:0] sv1_sel;
+  logic         sv1_elig;
 
   always_comb begin
-    match_mask = '0;
-    match_id   = '0;
+    rd_slot = '0;
     for (int j = 0; j < N; j++) begin
       match[j] = valid[j] && (rank[j] == step);
-      if (match[j]) begin
-        match_mask = match_mask | mask[j];
-        match_id   = match_id | id[j];
+      if (match[j]) rd_slot = rd_slot | IW'(j);
+    end
+  end
+
+  assign rd_en = step_valid;
+
+  // HIT TABLE
+  // Each slot's hits are copied from the RAM as the pass reaches the slot.
+  // Only kept slots are compared, and a slot is kept only after its copy,
+  // so older contents never count.
+  logic    [N-1:0][LAYERS-1:0] table_mask;
+  hit_id_t [N-1:0][LAYERS-1:0] table_id;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N; j++) begin
+      if (sv1_valid && sv1_sel[j]) begin
+        table_mask[j] <= rd_mask;
+        table_id[j]   <= rd_id;
       end
     end
   end
 
-  // STAGE 2: ENTRIES SHARING ENOUGH HITS
+  // STAGE 2: SLOTS SHARING ENOUGH HITS
+  // The candidate one rank ahead is in the table already, and its decision
+  // reaches kept before stage 3 reads it.
   logic [N-1:0] dup;
   logic         sv2_valid;
   logic [N-1:0] sv2_sel;
@@ -58,7 +74,7 @@ module lst_dedup_survive
       logic [2:0] shared;
       shared = '0;
       for (int l = 0; l < LAYERS; l++) begin
-        shared = shared + 3'(mask[j][l] && sv1_mask[l] && (id[j][l] == sv1_id[l]));
+        shared = shared + 3'(table_mask[j][l] && rd_mask[l] && (table_id[j][l] == rd_id[l]));
       end
       dup[j] = (threshold != '0) && (shared >= threshold);
     end
@@ -77,8 +93,6 @@ module lst_dedup_survive
   always_ff @(posedge clk) begin
     sv1_sel  <= match;
     sv1_elig <= |(match & eligible);
-    sv1_mask <= match_mask;
-    sv1_id   <= match_id;
     sv2_sel  <= sv1_sel;
     sv2_elig <= sv1_elig;
     sv2_dup  <= dup;
@@ -106,6 +120,8 @@ module lst_dedup_survive
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !sv1_valid && !sv2_valid);
   a_kept_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) (kept & ~eligible) == '0);
+  a_kept_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) sv1_valid |-> (kept & sv1_sel) == '0);
 `endif
 
 endmodule
