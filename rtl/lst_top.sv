@@ -117,6 +117,7 @@ module lst_top
   logic         [LAYERS-1:0]                    hdr_valid;
   tag_t         [LAYERS-1:0]                    hdr_tag;
   logic         [LAYERS-1:0]                    hdr_grant;
+  logic         [LAYERS-1:0]                    hdr_accept;
   logic         [LAYERS-1:0]                    evt_valid;
   lst_ing_evt_t [LAYERS-1:0]                    evt;
   logic                                         proc_valid;
@@ -155,6 +156,7 @@ module lst_top
         .s_tvalid          (s_hit_tvalid[j]),
         .s_tready          (s_hit_tready[j]),
         .s_tdata           (s_hit_tdata[j]),
+        .hdr_accept        (hdr_accept[j]),
         .tab_shadow        (ing_shadow[j]),
         .tab_shadow_version(shadow_version),
         .tab_force         (tab_force),
@@ -271,14 +273,7 @@ module lst_top
 
   // An event is in flight from the cycle its first header is accepted on a
   // link, one cycle before the sequencer sees it
-  logic [LAYERS-1:0] header_arriving;
-
-  for (genvar j = 0; j < LAYERS; j++) begin : g_arriving
-    assign header_arriving[j] = s_hit_tvalid[j] && s_hit_tready[j]
-        && (s_hit_tdata[j][IN_TYPE_LSB+:2] == 2'(WORD_HEADER));
-  end
-
-  assign idle = seq_idle && (header_arriving == '0);
+  assign idle = seq_idle && (hdr_accept == '0);
 
   // ENGINES
   // Layer of each engine bitmap: X, Y, then the projection layers

@@ -15,6 +15,7 @@ module lst_ingest
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [63:0] s_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic        hdr_accept, // a header word is taken from the link this cycle
 
     // tables
     input  lst_ing_tab_t       tab_shadow,
@@ -62,6 +63,12 @@ module lst_ingest
   // The synchronized reset is the ready, so the link is taken in the first
   // cycle after reset and never while the framing state is held in reset.
   assign s_tready = rst_n;
+
+  // LINK WORD
+  lst_word_e in_type;
+
+  assign in_type    = lst_word_e'(s_tdata[IN_TYPE_LSB+:2]);
+  assign hdr_accept = s_tvalid && s_tready && (in_type == WORD_HEADER);
 
   // FRAMING STATE
   logic event_open;
@@ -111,7 +118,7 @@ module lst_ingest
     end else begin
       word_valid <= s_tvalid;
       if (s_tvalid) begin
-        word_type <= lst_word_e'(s_tdata[IN_TYPE_LSB+:2]);
+        word_type <= in_type;
         tag       <= in_tag;
         phi       <= s_tdata[IN_PHI_LSB+:PHI_W];
         z         <= s_tdata[IN_Z_LSB+:Z_W];
@@ -314,6 +321,9 @@ module lst_ingest
   ));
   a_no_open_evt :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> evt.kind != ING_OPEN);
+  a_header_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_accept |=> word_valid && (word_type == WORD_HEADER));
   a_clear_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> $past(accept));
 `endif

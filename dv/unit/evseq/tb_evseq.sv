@@ -17,6 +17,7 @@ module tb_evseq;
   logic         [LAYERS-1:0]       s_tvalid;
   logic         [LAYERS-1:0]       s_tready;
   logic         [LAYERS-1:0][63:0] s_tdata;
+  logic         [LAYERS-1:0]       hdr_accept;
   ver_t         [LAYERS-1:0]       layer_version;
   logic         [LAYERS-1:0]       hdr_valid;
   tag_t         [LAYERS-1:0]       hdr_tag;
@@ -59,6 +60,7 @@ module tb_evseq;
         .s_tvalid          (s_tvalid[j]),
         .s_tready          (s_tready[j]),
         .s_tdata           (s_tdata[j]),
+        .hdr_accept        (hdr_accept[j]),
         .tab_shadow        (shadow[j]),
         .tab_shadow_version(shadow_version),
         .tab_force         (tab_force),
@@ -522,6 +524,9 @@ module tb_evseq;
   int frame_total[LAYERS];
   int clear_total[LAYERS];
   int bind_total;
+  int header_total = 0;  // header words taken from the links
+  int accept_total = 0;
+  int refused_headers = 0;  // header words offered in reset
 
   function automatic logic [63:0] make_word(lst_word_e kind, tag_t tag, phi_t phi = '0, z_t z = '0,
                                             logic [25:0] junk = '0);
@@ -697,9 +702,13 @@ module tb_evseq;
       rst_n         = 1'b1;
       release_reset = 0;
     end
+    // Idle links carry a word of any type. In reset it is offered as valid,
+    // and the ingest unit must not take it. The type comes from the tag draw,
+    // so the random streams of the tests stay as they were.
     for (int j = 0; j < LAYERS; j++) begin
-      s_tvalid[j] = 1'b0;
-      s_tdata[j] = make_word(WORD_INVALID, tag_t'($urandom), phi_t'($urandom), z_t'($urandom),
+      logic [31:0] draw = $urandom;
+      s_tvalid[j] = !rst_n;
+      s_tdata[j] = make_word(lst_word_e'(draw[9:8]), tag_t'(draw), phi_t'($urandom), z_t'($urandom),
                              26'($urandom));
       if (link_queue[j].size() != 0 && link_queue[j][0].at <= cycle) begin
         s_tvalid[j] = 1'b1;
@@ -708,6 +717,24 @@ module tb_evseq;
     end
 
     #1;
+
+    // header acceptance on the links
+    for (int j = 0; j < LAYERS; j++) begin
+      bit taken = rst_n && s_tvalid[j] && (s_tdata[j][63:62] == 2'(WORD_HEADER));
+      if (hdr_accept[j] || taken) begin
+        check(hdr_accept[j] == taken, $sformatf(
+              "layer %0d header accept %0b, expected %0b (valid %0b, word %h)",
+              j + 1,
+              hdr_accept[j],
+              taken,
+              s_tvalid[j],
+              s_tdata[j]
+              ));
+      end
+      header_total += int'(taken);
+      accept_total += int'(hdr_accept[j]);
+      refused_headers += int'(!rst_n && s_tvalid[j] && (s_tdata[j][63:62] == 2'(WORD_HEADER)));
+    end
 
     // model step on the words taken at the last edge
     model.in_done           = ev_done;
@@ -860,7 +887,10 @@ module tb_evseq;
   endtask
 
   task automatic finish_test();
-    $display("%0d cycles", cycle);
+    $display("%0d cycles, %0d headers taken, %0d header words offered in reset", cycle,
+             header_total, refused_headers);
+    check(header_total > 1000 && accept_total == header_total && refused_headers > 0,
+          "header accepts counted on the links");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_evseq failed");
     $finish;
