@@ -692,7 +692,7 @@ Control and status
    * - 0x0004
      - IP_VERSION
      - RO
-     - 0x00010000
+     - bits 31:16 major, bits 15:0 minor; 0x00010000 (release 1.0)
    * - 0x0008
      - CTRL
      - W
@@ -720,8 +720,17 @@ Control and status
    * - 0x001C
      - CONFIG
      - RO
-     - bit 0 fitter, bit 1 R-z filter, bit 2 duplicate removal, bits 31:16
-       bins per layer
+     - bit 0 fitter, bit 1 R-z filter, bit 2 duplicate removal, bits 7:4
+       encoder lanes N, bits 11:8 projection ways P, bits 31:16 bins per layer
+   * - 0x0020
+     - CONFIG_COPIES
+     - RO
+     - store read copies of layer j+1 in bits 4j+3:4j (j = 0 to 5), bits
+       31:24 zero
+
+``CONFIG`` and ``CONFIG_COPIES`` give the build (``fit_en``, ``rz_en``,
+``dedup_en``, ``lanes``, ``proj_ways``, ``bin_count`` and ``read_copies`` of
+the configuration). The default build reads 0x02000147 and 0x00122122.
 
 A read returns the register's value in the cycle before the access phase.
 A clear of the counters wins over an update in the same cycle. A dropped

@@ -10,6 +10,10 @@
 
 #define LST_IP_VERSION              0x0004u
 #define LST_IP_VERSION_VALUE        0x00010000u
+#define LST_IP_VERSION_MINOR_POS    0u
+#define LST_IP_VERSION_MINOR_MASK   0x0000FFFFu
+#define LST_IP_VERSION_MAJOR_POS    16u
+#define LST_IP_VERSION_MAJOR_MASK   0xFFFF0000u
 
 #define LST_CTRL                    0x0008u
 #define LST_CTRL_CLEAR_POS          0u
@@ -54,8 +58,16 @@
 #define LST_CONFIG_RZ_MASK          0x00000002u
 #define LST_CONFIG_DEDUP_POS        2u
 #define LST_CONFIG_DEDUP_MASK       0x00000004u
+#define LST_CONFIG_LANES_POS        4u
+#define LST_CONFIG_LANES_MASK       0x000000F0u
+#define LST_CONFIG_WAYS_POS         8u
+#define LST_CONFIG_WAYS_MASK        0x00000F00u
 #define LST_CONFIG_BINS_POS         16u
 #define LST_CONFIG_BINS_MASK        0xFFFF0000u
+
+#define LST_CONFIG_COPIES           0x0020u
+#define LST_CONFIG_COPIES_POS(l)    (4u * (l)) /* layer l+1, l = 0..5 */
+#define LST_CONFIG_COPIES_MASK(l)   (0x0000000Fu << (4u * (l)))
 
 /* LAST-EVENT SNAPSHOT */
 #define LST_EV_HITS(l)              (0x0100u + 4u * (l)) /* layer l+1, l = 0..5 */

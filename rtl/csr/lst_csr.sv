@@ -57,6 +57,11 @@ module lst_csr
   localparam int unsigned FIT_GLOBALS = 6;  // 0x3C0 to 0x3D4
   localparam int unsigned RSP_WAIT = 4;  // cycles a row read waits for data
 
+  // CONFIG field widths
+  if (CFG.lanes > 15 || CFG.proj_ways > 15 || CFG.bin_count > 65535) begin : g_config_check
+    $error("lst_csr: lanes, projection ways or bins do not fit the CONFIG register");
+  end
+
   // DECODE
   region_e           region;
   eng_region_e       eng_region;
@@ -86,6 +91,9 @@ module lst_csr
           3'd6: region = RG_FIT_CMD;
           default: region = RG_CONFIG;
         endcase
+      end else if (paddr == REG_CONFIG_COPIES) begin
+        region = RG_CONFIG;
+        index  = 6'd1;
       end else if (paddr >= REG_EV_BASE && paddr < REG_EV_BASE + APB_AW'(4 * EV_REGS)) begin
         region = RG_EV;
         index  = paddr[7:2];
@@ -333,11 +341,27 @@ module lst_csr
   logic [31:0] rd_data;
   logic [31:0] status;
   logic [31:0] config_word;
+  logic [31:0] copies_word;
   logic [31:0] fit_cmd_word;
 
   assign status = {16'd0, tab_version, 4'd0, fit_bank_q, cmd_busy, protect, commit_pending};
-  assign config_word = {16'(CFG.bin_count), 13'd0, CFG.dedup_en, CFG.rz_en, CFG.fit_en};
+  assign config_word = {
+    16'(CFG.bin_count),
+    4'd0,
+    4'(CFG.proj_ways),
+    4'(CFG.lanes),
+    1'b0,
+    CFG.dedup_en,
+    CFG.rz_en,
+    CFG.fit_en
+  };
+
   assign fit_cmd_word = {cmd_busy, 21'd0, cmd_param_q, 2'd0, cmd_set_q};
+
+  always_comb begin
+    copies_word = '0;
+    for (int j = 0; j < LAYERS; j++) copies_word[4*j+:4] = 4'(CFG.read_copies[j]);
+  end
 
   always_comb begin
     rd_data = '0;
@@ -347,7 +371,7 @@ module lst_csr
       RG_STATUS:                                   rd_data = status;
       RG_SCRATCH:                                  rd_data = scratch_q;
       RG_FIT_CMD:                                  rd_data = fit_cmd_word;
-      RG_CONFIG:                                   rd_data = config_word;
+      RG_CONFIG:                                   rd_data = index[0] ? copies_word : config_word;
       RG_EV:                                       rd_data = ev_word;
       RG_TOT:                                      rd_data = tot_word;
       RG_ING, RG_FIT_LAYER, RG_FIT_GLOBAL, RG_ENG: rd_data = table_word;

@@ -5,6 +5,8 @@ package lst_csr_pkg;
   localparam int unsigned TOT_REGS = 13;  // 0x180 to 0x1B0
   localparam int unsigned SEED_COEFS = 12;  // 4 parameters x 3 inputs
 
+  localparam logic [15:0] REG_CONFIG_COPIES = 16'h0020;
+
   typedef enum logic [3:0] {
     RG_NONE,
     RG_ID,

@@ -3,6 +3,20 @@ module tb_csr;
   import lst_pkg::*;
 
   localparam lst_cfg_t CFG = CFG_DEFAULT;
+
+  // A second register block with other build options, on the same bus
+  function automatic lst_cfg_t other_build();
+    lst_cfg_t cfg = CFG_DEFAULT;
+    cfg.bin_count   = 256;
+    cfg.lanes       = 3;
+    cfg.proj_ways   = 2;
+    cfg.read_copies = {3'd3, 3'd1, 3'd4, 3'd2, 3'd1, 3'd3};
+    cfg.fit_en      = 1'b0;
+    cfg.dedup_en    = 1'b0;
+    return cfg;
+  endfunction
+
+  localparam lst_cfg_t CFG_OTHER = other_build();
   localparam int unsigned SEED = 32'h1357_2468;
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam int unsigned ADDR_SPAN = 32'h1_0000;
@@ -27,6 +41,7 @@ module tb_csr;
   localparam int unsigned A_SCRATCH = 'h0014;
   localparam int unsigned A_FIT_CMD = 'h0018;
   localparam int unsigned A_CONFIG = 'h001C;
+  localparam int unsigned A_CONFIG_COPIES = 'h0020;
   localparam int unsigned A_EV = 'h0100;
   localparam int unsigned A_TOT = 'h0180;
   localparam int unsigned A_ING = 'h0200;
@@ -77,6 +92,9 @@ module tb_csr;
   logic           [   LAYERS-1:0] frame_drop;
   logic                           chi_drop;
   logic           [          1:0] minhit_drop;
+  logic                           pready_other;
+  logic           [         31:0] prdata_other;
+  logic                           pslverr_other;
 
   lst_csr #(
       .CFG(CFG)
@@ -115,6 +133,47 @@ module tb_csr;
       .chi_drop      (chi_drop),
       .minhit_drop   (minhit_drop)
   );
+
+  // Only the APB outputs of the second block are compared
+  /* verilator lint_off PINCONNECTEMPTY */
+  lst_csr #(
+      .CFG(CFG_OTHER)
+  ) u_dut_other (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready_other),
+      .prdata        (prdata_other),
+      .pslverr       (pslverr_other),
+      .ing_shadow    (),
+      .eng_shadow    (),
+      .fit_shadow    (),
+      .dedup_shadow  (),
+      .tab_version   (),
+      .tab_force     (),
+      .stage_version (stage_version),
+      .commit_pending(),
+      .commit_armed  (),
+      .commit_bind   (commit_bind),
+      .idle          (idle),
+      .coef_req_valid(),
+      .coef_req      (),
+      .coef_rsp_valid(coef_rsp_valid),
+      .coef_rsp_data (coef_rsp_data),
+      .stat_valid    (stat_valid),
+      .stat          (stat),
+      .window_drop   (window_drop),
+      .frame_drop    (frame_drop),
+      .chi_drop      (chi_drop),
+      .minhit_drop   (minhit_drop)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CLOCK AND WATCHDOG
   int unsigned passed;
@@ -169,6 +228,7 @@ module tb_csr;
     add(A_SCRATCH, K_SCRATCH, 32'hFFFF_FFFF);
     add(A_FIT_CMD, K_FIT_CMD, 32'h0000_033F);
     add(A_CONFIG, K_CONST, '0);
+    add(A_CONFIG_COPIES, K_CONST, '0);
     for (int i = 0; i < EV_COUNT; i++) add(A_EV + 4 * i, K_COUNTER, '0);
     for (int i = 0; i < TOT_COUNT; i++) add(A_TOT + 4 * i, K_COUNTER, '0);
     for (int l = 0; l < 6; l++) begin
@@ -202,11 +262,24 @@ module tb_csr;
     end
   endfunction
 
-  function automatic logic [31:0] const_value(input int unsigned addr);
+  // Build fields at the bit positions of the register table
+  function automatic logic [31:0] const_value(input lst_cfg_t cfg, input int unsigned addr);
+    logic [31:0] word;
     case (addr)
       A_ID:         return 32'h4C53_5446;
       A_IP_VERSION: return 32'h0001_0000;
-      default:      return {16'(CFG.bin_count), 13'd0, CFG.dedup_en, CFG.rz_en, CFG.fit_en};
+      A_CONFIG: begin
+        word = 32'(cfg.fit_en) | (32'(cfg.rz_en) << 1) | (32'(cfg.dedup_en) << 2);
+        word |= (cfg.lanes << 4) | (cfg.proj_ways << 8) | (cfg.bin_count << 16);
+        return word;
+      end
+      default: begin
+        word = 0;
+        for (int layer = 1; layer <= 6; layer++) begin
+          word |= 32'(cfg.read_copies[layer-1]) << (4 * (layer - 1));
+        end
+        return word;
+      end
     endcase
   endfunction
 
@@ -232,7 +305,7 @@ module tb_csr;
 
   function automatic logic [31:0] expected_read(input int unsigned addr);
     case (kind[addr])
-      K_CONST:   return const_value(addr);
+      K_CONST:   return const_value(CFG, addr);
       K_STATUS:  return {16'd0, exp_version, 4'd0, exp_bank, exp_busy, exp_protect, exp_pending};
       K_COUNTER: return (addr >= A_TOT) ? exp_tot[(addr-A_TOT)/4] : exp_ev[(addr-A_EV)/4];
       K_WRITE:   return '0;
@@ -261,6 +334,8 @@ module tb_csr;
     logic [3:0]  strb;
     logic [31:0] rdata;
     logic        err;
+    logic [31:0] rdata_other;
+    logic        err_other;
   } apb_op_t;
 
   // Transfers of one burst follow each other with no idle cycle. One process
@@ -288,8 +363,10 @@ module tb_csr;
           @(negedge clk);
           #4;
         end
-        bfm_ops[i].rdata = prdata;
-        bfm_ops[i].err   = pslverr;
+        bfm_ops[i].rdata       = prdata;
+        bfm_ops[i].err         = pslverr;
+        bfm_ops[i].rdata_other = prdata_other;
+        bfm_ops[i].err_other   = pslverr_other;
         @(negedge clk);
       end
       apb_idle();
@@ -308,11 +385,13 @@ module tb_csr;
                                  input logic [31:0] data);
     apb_op_t o;
     o.write = write;
-    o.addr  = addr;
-    o.data  = data;
-    o.strb  = write ? 4'hF : 4'h0;
+    o.addr = addr;
+    o.data = data;
+    o.strb = write ? 4'hF : 4'h0;
     o.rdata = '0;
-    o.err   = 1'b0;
+    o.err = 1'b0;
+    o.rdata_other = '0;
+    o.err_other = 1'b0;
     return o;
   endfunction
 
@@ -672,6 +751,60 @@ module tb_csr;
     read_all("reset value");
     check_shadows("reset");
     check(!coef_req_valid && !tab_force, "reset: no request or force");
+  endtask
+
+  // Build registers of both blocks. Every read-only register is read,
+  // written with all ones and read again on both.
+  task automatic test_config();
+    apb_op_t ops    [$];
+    int      writes;
+
+    ops.push_back(op(1'b0, A_CONFIG, 0));
+    ops.push_back(op(1'b0, A_CONFIG_COPIES, 0));
+    apb_burst(ops);
+    foreach (ops[i]) begin
+      check(!ops[i].err && ops[i].rdata == const_value(CFG, ops[i].addr), $sformatf(
+            "default build: 0x%04h = 0x%08h, expected 0x%08h",
+            ops[i].addr,
+            ops[i].rdata,
+            const_value(
+                CFG, ops[i].addr
+            )
+            ));
+      check(!ops[i].err_other && ops[i].rdata_other == const_value(CFG_OTHER, ops[i].addr),
+            $sformatf(
+            "other build: 0x%04h = 0x%08h, expected 0x%08h",
+            ops[i].addr,
+            ops[i].rdata_other,
+            const_value(
+                CFG_OTHER, ops[i].addr
+            )
+            ));
+    end
+    $display("CONFIG 0x%08h and 0x%08h, CONFIG_COPIES 0x%08h and 0x%08h", ops[0].rdata,
+             ops[0].rdata_other, ops[1].rdata, ops[1].rdata_other);
+
+    writes = 0;
+    foreach (kind[a]) begin
+      if (!(kind[a] inside {K_CONST, K_STATUS, K_COUNTER})) continue;
+      ops.delete();
+      ops.push_back(op(1'b0, a, 0));
+      ops.push_back(op(1'b1, a, 32'hFFFF_FFFF));
+      ops.push_back(op(1'b0, a, 0));
+      apb_burst(ops);
+      check(ops[1].err && ops[1].err_other, $sformatf("read-only 0x%04h: write refused", a));
+      check(!ops[2].err && ops[2].rdata == ops[0].rdata && ops[2].rdata == expected_read(a),
+            $sformatf("read-only 0x%04h: 0x%08h after the write", a, ops[2].rdata));
+      check(!ops[2].err_other && ops[2].rdata_other == ops[0].rdata_other, $sformatf(
+            "other build, read-only 0x%04h: 0x%08h after the write", a, ops[2].rdata_other));
+      if (kind[a] == K_CONST) begin
+        check(ops[2].rdata_other == const_value(CFG_OTHER, a), $sformatf(
+              "other build: 0x%04h = 0x%08h", a, ops[2].rdata_other));
+      end
+      writes++;
+    end
+    check(writes == 5 + EV_COUNT + TOT_COUNT, "every read-only register written");
+    check_shadows("read-only writes");
   endtask
 
   // Every word address once, read before and after random writes
@@ -1045,6 +1178,7 @@ module tb_csr;
     reset_dut(5);
 
     test_reset_values();
+    test_config();
     test_sweep();
     test_strobes();
     reset_dut(3);
@@ -1070,7 +1204,8 @@ module tb_csr;
       pending_before <= 1'b0;
     end else begin
       if (commit_pending || commit_armed) begin
-        check(commit_armed == (commit_pending && pending_before), "commit armed a cycle after pending");
+        check(commit_armed == (commit_pending && pending_before),
+              "commit armed a cycle after pending");
       end
       pending_before <= commit_pending;
     end
