@@ -17,6 +17,7 @@ module tb_evseq;
   logic         [LAYERS-1:0]       s_tvalid;
   logic         [LAYERS-1:0]       s_tready;
   logic         [LAYERS-1:0][63:0] s_tdata;
+  logic         [LAYERS-1:0]       hdr_accept;
   ver_t         [LAYERS-1:0]       layer_version;
   logic         [LAYERS-1:0]       hdr_valid;
   tag_t         [LAYERS-1:0]       hdr_tag;
@@ -59,6 +60,7 @@ module tb_evseq;
         .s_tvalid          (s_tvalid[j]),
         .s_tready          (s_tready[j]),
         .s_tdata           (s_tdata[j]),
+        .hdr_accept        (hdr_accept[j]),
         .tab_shadow        (shadow[j]),
         .tab_shadow_version(shadow_version),
         .tab_force         (tab_force),
@@ -522,6 +524,10 @@ module tb_evseq;
   int frame_total[LAYERS];
   int clear_total[LAYERS];
   int bind_total;
+  lst_fill_t layer_fills[LAYERS][$];
+  int header_total = 0;  // header words taken from the links
+  int accept_total = 0;
+  int refused_headers = 0;  // header words offered in reset
 
   function automatic logic [63:0] make_word(lst_word_e kind, tag_t tag, phi_t phi = '0, z_t z = '0,
                                             logic [25:0] junk = '0);
@@ -655,6 +661,7 @@ module tb_evseq;
       running_ctx = ev_ctx;
     end
     if (ev_cut) cut_tags.push_back(running_ctx.tag);
+    for (int j = 0; j < LAYERS; j++) if (fill_valid[j]) layer_fills[j].push_back(fill[j]);
 
     // stub engines
     for (int e = 0; e < 2; e++) begin
@@ -697,9 +704,13 @@ module tb_evseq;
       rst_n         = 1'b1;
       release_reset = 0;
     end
+    // Idle links carry a word of any type. In reset it is offered as valid,
+    // and the ingest unit must not take it. The type comes from the tag draw,
+    // so the random streams of the tests stay as they were.
     for (int j = 0; j < LAYERS; j++) begin
-      s_tvalid[j] = 1'b0;
-      s_tdata[j] = make_word(WORD_INVALID, tag_t'($urandom), phi_t'($urandom), z_t'($urandom),
+      logic [31:0] draw = $urandom;
+      s_tvalid[j] = !rst_n;
+      s_tdata[j] = make_word(lst_word_e'(draw[9:8]), tag_t'(draw), phi_t'($urandom), z_t'($urandom),
                              26'($urandom));
       if (link_queue[j].size() != 0 && link_queue[j][0].at <= cycle) begin
         s_tvalid[j] = 1'b1;
@@ -708,6 +719,24 @@ module tb_evseq;
     end
 
     #1;
+
+    // header acceptance on the links
+    for (int j = 0; j < LAYERS; j++) begin
+      bit taken = rst_n && s_tvalid[j] && (s_tdata[j][63:62] == 2'(WORD_HEADER));
+      if (hdr_accept[j] || taken) begin
+        check(hdr_accept[j] == taken, $sformatf(
+              "layer %0d header accept %0b, expected %0b (valid %0b, word %h)",
+              j + 1,
+              hdr_accept[j],
+              taken,
+              s_tvalid[j],
+              s_tdata[j]
+              ));
+      end
+      header_total += int'(taken);
+      accept_total += int'(hdr_accept[j]);
+      refused_headers += int'(!rst_n && s_tvalid[j] && (s_tdata[j][63:62] == 2'(WORD_HEADER)));
+    end
 
     // model step on the words taken at the last edge
     model.in_done           = ev_done;
@@ -794,6 +823,7 @@ module tb_evseq;
     started_at.delete();
     cut_tags.delete();
     bind_total = 0;
+    for (int j = 0; j < LAYERS; j++) layer_fills[j].delete();
     for (int j = 0; j < LAYERS; j++) begin
       window_total[j] = 0;
       frame_total[j]  = 0;
@@ -860,7 +890,10 @@ module tb_evseq;
   endtask
 
   task automatic finish_test();
-    $display("%0d cycles", cycle);
+    $display("%0d cycles, %0d headers taken, %0d header words offered in reset", cycle,
+             header_total, refused_headers);
+    check(header_total > 0 && accept_total == header_total && refused_headers > 0,
+          "header accepts counted on the links");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_evseq failed");
     $finish;
@@ -1186,6 +1219,48 @@ module tb_evseq;
     for (int j = 0; j < LAYERS; j++) check(layer_version[j] == v + 1, "commit: applied at once");
   endtask
 
+  // Layer 1 loses event 41 and delivers the header of 42 before a commit,
+  // which then binds to 41 on the other layers. Event 42 had a header before
+  // the commit, so it keeps the old version and every layer must bin its hits
+  // with the old tables.
+  task automatic test_version_order();
+    ver_t v;
+    int   kept;
+    clear_observed();
+    add_all(40, 2);
+    drain();
+    v = tab_version;
+    clear_observed();
+    add_event(0, 42, 4);
+    settle_links(5);
+    for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(2000), phi_t'(60000), 1);
+    request_commit();
+    for (int j = 1; j < LAYERS; j++) begin
+      add_event(j, 41, 2);
+      add_event(j, 42, 4);
+    end
+    settle_links(20);
+    add_all(43, 2);
+    drain();
+    expect_start(42, 0, 0, "version order");
+    if (find_start(42) >= 0) begin
+      check(started[find_start(42)].version == v, "version order: event 42 keeps the old version");
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      kept = 0;
+      foreach (layer_fills[j][n]) begin
+        if (layer_fills[j][n].buf_sel == 1'b0) begin
+          check(layer_fills[j][n].bin == bin_t'((inside_phi(kept + j) - phi_t'(16 * j)) >> 3),
+                $sformatf("version order: layer %0d hit %0d binned with the old tables", j + 1, kept
+                ));
+          kept++;
+        end
+      end
+      check(kept == 4, $sformatf("version order: layer %0d kept %0d hits of event 42", j + 1, kept
+            ));
+    end
+  endtask
+
   // Four tags ahead is taken, five is not
   task automatic test_tag_window();
     clear_observed();
@@ -1345,6 +1420,11 @@ module tb_evseq;
     for (int j = 0; j < LAYERS; j++) shadow[j] = '0;
     reset_dut();
     default_tables();
+
+    if ($test$plusargs("version_order")) begin
+      test_version_order();
+      finish_test();
+    end
 
     test_basic();
     test_window();
