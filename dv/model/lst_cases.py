@@ -294,18 +294,18 @@ def case_layer_129(case, rng):
 def case_registers(case, rng):
     R, W = "R", "W"
     ops = [{"op": R, "addr": a} for a in (lst_regs.ID, lst_regs.IP_VERSION,
-                                         lst_regs.CONFIG, lst_regs.STATUS,
-                                         lst_regs.SCRATCH, lst_regs.CTRL,
-                                         lst_regs.COMMIT)]
+                                         lst_regs.CONFIG, lst_regs.CONFIG_COPIES,
+                                         lst_regs.STATUS, lst_regs.SCRATCH,
+                                         lst_regs.CTRL, lst_regs.COMMIT)]
     ops += [{"op": W, "addr": lst_regs.SCRATCH, "data": 0xA5C3_0F96},
             {"op": R, "addr": lst_regs.SCRATCH}]
     # unmapped reads and writes, read-only writes
-    for addr in (0x0020, 0x00FC, 0x0148, 0x01B4, 0x020C, 0x03D8, 0x0430,
+    for addr in (0x0024, 0x00FC, 0x0148, 0x01B4, 0x020C, 0x03D8, 0x0430,
                  0x100C, 0x101C, 0x1070, 0x1160, 0x1900, 0x3000, 0xFFFC):
         ops.append({"op": R, "addr": addr})
         ops.append({"op": W, "addr": addr, "data": 0xFFFFFFFF})
     for addr in (lst_regs.ID, lst_regs.IP_VERSION, lst_regs.STATUS, lst_regs.CONFIG,
-                 0x0100, 0x0138, 0x0180, 0x01B0):
+                 lst_regs.CONFIG_COPIES, 0x0100, 0x0138, 0x0180, 0x01B0):
         ops.append({"op": W, "addr": addr, "data": 0x12345678})
         ops.append({"op": R, "addr": addr})
     # field masks of the table registers
@@ -903,6 +903,62 @@ def case_dense_lanes(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+# DUPLICATES WITHIN ONE SEED HIT
+
+def seed_duplicate_tables(case):
+    """Engine A with windows at bin 0 and four roads whose X and Y bins
+    overlap, so that one seed hit forms the same X and Y pair on more than
+    one road. Every triplet projects onto the one hit in bin 50 of layers 4
+    to 6, and the fit leaves the seed parameters alone with a chi-square of
+    zX^2 + zY^2. The R-z filter passes a triplet only where zX = zY."""
+    tables = flat_tables()
+    eng = tables["eng"][0]
+    eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
+                    {"ratio": 0, "offset": 0, "reverse": 0}]
+    for e, (first_x, mask_x, first_y, mask_y) in enumerate(case["roads"]):
+        eng["map"][e] = {"first_x": first_x, "mask_x": mask_x, "first_y": first_y,
+                         "mask_y": mask_y, "neg": 0, "pos": 1}
+    eng["seed_coef"] = [[0, 4096, 0], [0, 0, 4096], [0, 4096, 0], [0, 0, 4096]]
+    for proj in eng["proj"]:
+        proj.update({"off_phi": 50, "win_phi": 0, "win_z": 2047, "range": 0})
+    eng["rz_drx"], eng["rz_dry"], eng["rz_tol"] = 1, 1, 0
+    for layer in (0, 1):
+        tables["fit"][layer]["w_z"] = 1
+    tables["chi_cut"] = 0xFFFF
+    tables["dup_n"] = case["dup_n"][0]
+    return tables
+
+
+def case_seed_duplicates(case, rng):
+    """Candidates of one seed hit share the seed hit and the three projected
+    hits, and an X or a Y hit where roads overlap. Several have the same
+    chi-square, so that duplicate removal keeps the one that arrives first
+    within its seed hit: roads ascending, then X hits by bin and newest
+    first, then Y hits. Each duplicate threshold gets one event with a
+    single seed hit and one with several, which the dispatcher deals to
+    different lanes and ways."""
+    tables = seed_duplicate_tables(case)
+    x_hits = [tuple(h) for h in case["x_hits"]]
+    y_hits = [tuple(h) for h in case["y_hits"]]
+    projected = [(50, 0)]
+    spacing = case.get("spacing", 4000)
+    ops = lst_gen.program_ops(tables, None)
+    words = []
+    tag = 1
+    for n, dup_n in enumerate(case["dup_n"]):
+        start = 2 * n * spacing
+        if n:
+            ops.append({"op": "W", "addr": lst_regs.DUP_N, "data": dup_n, "cycle": start - 400})
+            ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": start - 200})
+        for seeds in ([case["seeds"][0]], case["seeds"]):
+            layers = [x_hits, y_hits, [tuple(s) for s in seeds], projected, projected,
+                      projected]
+            words += layer_event(tag, layers, start)
+            tag += 1
+            start += spacing
+    return stimulus(tables, ops, words)
+
+
 # COMMIT AGAINST A FIRST HEADER
 
 def case_commit_exact(case, rng):
@@ -1019,6 +1075,7 @@ KINDS = {
     "commit_exact": case_commit_exact,
     "header_race": case_header_race,
     "counter_clear": case_counter_clear,
+    "seed_duplicates": case_seed_duplicates,
 }
 
 

@@ -2,8 +2,22 @@ import numpy as np
 
 from lst_regs import LAYERS, MAP_ENTRIES
 
-BUILD_DEFAULT = {"fit": 1, "rz": 1, "dedup": 1, "bins": 512}
-BUILD_MINIMAL = {"fit": 0, "rz": 0, "dedup": 0, "bins": 512}
+# BUILDS
+# Stages kept, encoder lanes N, projection ways P and the store read copies
+# of layers 1 to 6. Lanes, ways and copies show only in the CONFIG registers.
+BUILD_TABLE = {
+    #            fit rz dedup  N  P  copies
+    "default":  (1, 1, 1, 4, 1, (2, 2, 1, 2, 2, 1)),
+    "minimal":  (0, 0, 0, 4, 2, (2, 2, 2, 2, 2, 2)),
+    "no_fit":   (0, 1, 1, 4, 1, (2, 2, 1, 2, 2, 1)),
+    "no_rz":    (1, 0, 1, 4, 2, (2, 2, 2, 2, 2, 2)),
+    "no_dedup": (1, 1, 0, 4, 1, (2, 2, 1, 2, 2, 1)),
+}
+BUILDS = {name: {"name": name, "fit": fit, "rz": rz, "dedup": dedup, "bins": 512,
+                 "lanes": lanes, "ways": ways, "copies": copies}
+          for name, (fit, rz, dedup, lanes, ways, copies) in BUILD_TABLE.items()}
+BUILD_DEFAULT = BUILDS["default"]
+BUILD_MINIMAL = BUILDS["minimal"]
 
 HITS_MAX = 128
 CANDIDATES_MAX = 128

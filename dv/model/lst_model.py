@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lst_core  # noqa: E402
 import lst_regs  # noqa: E402
-from lst_core import BUILD_DEFAULT, BUILD_MINIMAL  # noqa: E402
+from lst_core import BUILDS  # noqa: E402
 
 # Cycles around a mid-stream commit in which no first header may fall, so
 # that an APB access that starts late cannot move the commit across a
@@ -379,7 +379,7 @@ def gen(case_path, outdir, build):
 
 
 def parse_build(name):
-    return dict(BUILD_MINIMAL if name == "minimal" else BUILD_DEFAULT)
+    return dict(BUILDS[name])
 
 
 def main(argv=None):
@@ -387,7 +387,7 @@ def main(argv=None):
     parser.add_argument("mode", choices=("gen", "check"))
     parser.add_argument("case")
     parser.add_argument("outdir")
-    parser.add_argument("--build", default="default", choices=("default", "minimal"))
+    parser.add_argument("--build", default="default", choices=sorted(BUILDS))
     args = parser.parse_args(argv)
     build = parse_build(args.build)
     if args.mode == "gen":

@@ -19,6 +19,7 @@ COMMIT = 0x0010
 SCRATCH = 0x0014
 FIT_CMD = 0x0018
 CONFIG = 0x001C
+CONFIG_COPIES = 0x0020
 
 ID_VALUE = 0x4C535446
 IP_VERSION_VALUE = 0x00010000
@@ -292,14 +293,19 @@ class RegisterModel:
 
     def config_value(self):
         return (self.build["fit"] | self.build["rz"] << 1 | self.build["dedup"] << 2
+                | self.build["lanes"] << 4 | self.build["ways"] << 8
                 | self.build["bins"] << 16)
+
+    def copies_value(self):
+        return sum(copies << 4 * layer for layer, copies in enumerate(self.build["copies"]))
 
     def status_value(self):
         return (int(self.pending) | int(self.protected) << 1
                 | self.latest_bank << 3 | self.version << 8)
 
     def readable(self, addr):
-        return (addr in (ID, IP_VERSION, CTRL, STATUS, COMMIT, SCRATCH, FIT_CMD, CONFIG)
+        return (addr in (ID, IP_VERSION, CTRL, STATUS, COMMIT, SCRATCH, FIT_CMD, CONFIG,
+                         CONFIG_COPIES)
                 or addr in COUNTERS or addr in TABLE_MASK)
 
     def read(self, addr):
@@ -318,6 +324,8 @@ class RegisterModel:
             return 0, None
         if addr == CONFIG:
             return 0, self.config_value()
+        if addr == CONFIG_COPIES:
+            return 0, self.copies_value()
         if addr in COUNTERS:
             return 0, (0 if self.counters_zero else None)
         if addr in TABLE_MASK:

@@ -22,7 +22,7 @@ import lst_regs  # noqa: E402
 from lst_core import header_word, hit_word, trailer_word  # noqa: E402
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
-NO_FILTERS = {"fit": 0, "rz": 0, "dedup": 0, "bins": 512}
+NO_FILTERS = lst_core.BUILDS["minimal"]
 
 
 def event_from(layers, tables, build=lst_core.BUILD_DEFAULT):
@@ -312,6 +312,106 @@ class Registers(unittest.TestCase):
         self.assertEqual(regs.write(lst_regs.SCRATCH, 1), 0)
 
 
+class Builds(unittest.TestCase):
+    def test_stages_follow_the_name(self):
+        self.assertEqual(set(lst_core.BUILDS),
+                         {"default", "minimal", "no_fit", "no_rz", "no_dedup"})
+        for name, build in lst_core.BUILDS.items():
+            left_out = {stage for stage in ("fit", "rz", "dedup") if not build[stage]}
+            expect = {"default": set(), "minimal": {"fit", "rz", "dedup"}}.get(
+                name, {name[3:]})
+            self.assertEqual(left_out, expect, name)
+            self.assertEqual(build["bins"], 512)
+            self.assertTrue(1 <= build["lanes"] <= 15 and 1 <= build["ways"] <= 15, name)
+            self.assertEqual(len(build["copies"]), 6)
+            self.assertTrue(all(1 <= c <= 7 for c in build["copies"]), name)
+
+    def test_config_fields(self):
+        build = {"fit": 1, "rz": 0, "dedup": 1, "bins": 512, "lanes": 3, "ways": 2,
+                 "copies": (1, 2, 3, 4, 5, 6)}
+        regs = lst_regs.RegisterModel(build)
+        self.assertEqual(regs.read(lst_regs.IP_VERSION), (0, 0x00010000))
+        self.assertEqual(regs.read(lst_regs.CONFIG), (0, 0x02000235))
+        self.assertEqual(regs.read(lst_regs.CONFIG_COPIES), (0, 0x00654321))
+        self.assertEqual(regs.write(lst_regs.CONFIG_COPIES, 0), 1)
+        self.assertEqual(regs.read(0x0024), (1, 0))
+
+    def test_register_case_on_every_build(self):
+        with open(os.path.join(CASES, "registers.json")) as f:
+            stimulus = lst_cases.build_case(json.load(f))
+        for name, build in lst_core.BUILDS.items():
+            lines = lst_model.run_model(stimulus, build)["reg_lines"]
+            config = build["fit"] | build["rz"] << 1 | build["dedup"] << 2
+            config |= build["lanes"] << 4 | build["ways"] << 8 | 512 << 16
+            copies = 0
+            for layer, count in enumerate(build["copies"]):
+                copies |= count << 4 * layer
+            for expect in ("R 0004 00010000", f"R 001C {config:08X}",
+                           f"R 0020 {copies:08X}", "WE 0020 12345678"):
+                self.assertIn(expect, lines, name)
+        # the shipped values at the time of writing
+        default = lst_regs.RegisterModel(lst_core.BUILDS["default"])
+        self.assertEqual(default.read(lst_regs.CONFIG_COPIES), (0, 0x00122122))
+        self.assertEqual(default.read(lst_regs.CONFIG), (0, 0x02000147))
+
+    def test_command_line_builds(self):
+        for name in lst_core.BUILDS:
+            self.assertEqual(lst_model.parse_build(name)["name"], name)
+
+
+class SeedDuplicates(unittest.TestCase):
+    def setUp(self):
+        with open(os.path.join(CASES, "seed_duplicates.json")) as f:
+            self.case = json.load(f)
+        self.stimulus = lst_cases.build_case(self.case)
+
+    def run_build(self, name):
+        return lst_model.run_model(self.stimulus, lst_core.BUILDS[name])["results"]
+
+    @staticmethod
+    def key(track):
+        return (track["seed"], track["road"], track["ids"][0], track["ids"][1])
+
+    def test_arrival_order_decides(self):
+        # Under threshold 4 with the fitter, the one candidate of chi-square 0
+        # wins whatever the order
+        depends = set()
+        for name in ("default", "no_fit", "no_rz"):
+            for result in self.run_build(name):
+                first = [c for c in result.candidates[0] if c["seed"] == 0]
+                rest = [c for c in result.candidates[0] if c["seed"] != 0]
+                chi2 = [c["chi2"] for c in first]
+                self.assertLess(len(set(chi2)), len(chi2), name)
+                # the same candidates with the first seed hit's arriving in reverse
+                swapped = (first[::-1] + rest, result.candidates[1])
+                other = lst_core.select_tracks(swapped, result.prefixes,
+                                               result.tables["dup_n"], result.build)
+                if [self.key(t) for t in other] != [self.key(t) for t in result.tracks]:
+                    depends.add((name, result.tables["dup_n"]))
+        self.assertEqual(depends, {(name, dup_n) for name in ("default", "no_fit", "no_rz")
+                                   for dup_n in (5, 6, 4)} - {("default", 4), ("no_rz", 4)})
+
+    def test_newest_first_within_a_bin(self):
+        # X hits 0 and 2 share bin 10 and z, so hit 2 arrives first and wins
+        event = self.run_build("no_rz")[0]
+        self.assertEqual([self.key(t) for t in event.tracks],
+                         [(0, 0, 2, 1), (0, 0, 0, 0), (0, 2, 3, 2)])
+        self.assertEqual([t["chi2"] for t in event.tracks], [2, 5, 0])
+
+    def test_builds_differ(self):
+        counts = {name: [len(r.candidates[0]) for r in self.run_build(name)]
+                  for name in ("default", "no_rz", "no_dedup")}
+        self.assertEqual(counts["no_rz"], [15, 75] * 3)
+        self.assertEqual(counts["default"], [5, 25] * 3)
+        for result in self.run_build("no_dedup"):
+            self.assertEqual(result.tracks, result.candidates[0])
+        for result in self.run_build("no_fit"):
+            self.assertEqual({c["chi2"] for c in result.candidates[0]}, {0})
+        # repeated pairs of overlapping roads go only where the threshold is 6
+        identical = [len(r.tracks) for r in self.run_build("no_rz")]
+        self.assertEqual(identical[2], 12)
+
+
 class CheckMode(unittest.TestCase):
     def setUp(self):
         self.dir = tempfile.mkdtemp(prefix="lst_model_")
@@ -568,6 +668,21 @@ class Cases(unittest.TestCase):
             self.assertEqual(len(cycles), len(set(cycles)), f"{name}: two words in one cycle")
             model = lst_model.run_model(stimulus, lst_core.BUILD_DEFAULT)
             self.assertTrue(model["results"], name)
+
+
+    def test_runs_of_every_build(self):
+        bench = os.path.join(os.path.dirname(CASES), "..", "tb")
+        for folder in ("minimal", "no_fit", "no_rz", "no_dedup"):
+            with open(os.path.join(bench, folder, "runs")) as f:
+                runs = [line.split() for line in f if line.strip() and line[0] != "#"]
+            for name, *args in runs:
+                path = [a.split("=", 1)[1] for a in args if a.startswith("+case=")][0]
+                if os.path.basename(path).startswith("sample"):
+                    continue
+                with open(os.path.join(CASES, os.path.basename(path))) as f:
+                    stimulus = lst_cases.build_case(json.load(f))
+                model = lst_model.run_model(stimulus, lst_core.BUILDS[folder])
+                self.assertTrue(model["results"], f"{folder}/{name}")
 
 
 if __name__ == "__main__":

@@ -21,9 +21,20 @@ module tb_top #(
   localparam logic [31:0] ID_EXPECTED = 32'h4C535446;
   localparam logic [31:0] SCRATCH_PATTERN = 32'hA5C3_0F96;
 
-  // The model knows the default and the minimal build
-  localparam bit BUILD_DEFAULT = CFG.fit_en && CFG.rz_en && CFG.dedup_en;
-  localparam bit BUILD_MINIMAL = !CFG.fit_en && !CFG.rz_en && !CFG.dedup_en;
+  // MODEL BUILD
+  // The model names its builds by the stages they keep
+  localparam logic [2:0] STAGES = {CFG.dedup_en, CFG.rz_en, CFG.fit_en};
+
+  function automatic string model_build();
+    case (STAGES)
+      3'b111:  return "default";
+      3'b000:  return "minimal";
+      3'b110:  return "no_fit";
+      3'b101:  return "no_rz";
+      3'b011:  return "no_dedup";
+      default: return "";
+    endcase
+  endfunction
 
   // DUT PORTS
   logic                            clk;
@@ -452,7 +463,7 @@ module tb_top #(
     sb.finish();
     sb.write_observed({dir, "/observed.txt"});
     sb.note(bfm_errors() == 0, $sformatf("%0d protocol or link errors", bfm_errors()));
-    sb.note(BUILD_DEFAULT || BUILD_MINIMAL, "the model has no build for this configuration");
+    sb.note(model_build() != "", "the model has no build for this configuration");
 
     // The model checks prefixes, cut events and the targets
     case_path = arg_string("case", "");
@@ -464,7 +475,7 @@ module tb_top #(
           root,
           case_path,
           dir,
-          BUILD_MINIMAL ? "minimal" : "default"
+          model_build()
       );
       $display("INFO %s", command);
       $fflush();

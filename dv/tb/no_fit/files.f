@@ -1,0 +1,2 @@
+-F ../files.f
+tb_top_no_fit.sv
