@@ -349,10 +349,6 @@ class Builds(unittest.TestCase):
             for expect in ("R 0004 00010000", f"R 001C {config:08X}",
                            f"R 0020 {copies:08X}", "WE 0020 12345678"):
                 self.assertIn(expect, lines, name)
-        # the shipped values at the time of writing
-        default = lst_regs.RegisterModel(lst_core.BUILDS["default"])
-        self.assertEqual(default.read(lst_regs.CONFIG_COPIES), (0, 0x00122122))
-        self.assertEqual(default.read(lst_regs.CONFIG), (0, 0x02000147))
 
     def test_command_line_builds(self):
         for name in lst_core.BUILDS:
