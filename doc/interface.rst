@@ -733,6 +733,8 @@ parameter) of the inactive bank, the bank other than STATUS bit 3. With bit
 17 it reads that row into the staging words. Busy clears within 4 cycles. A
 ``FIT_CMD`` write is refused while the shadow is protected, and a
 ``FIT_STAGE`` write while the command is busy. Bits 16 and 17 read as 0.
+A build without the fitter has no coefficient RAM, so a row write is
+accepted with no effect and a row read loads zeros into the staging words.
 
 Counters
 ~~~~~~~~

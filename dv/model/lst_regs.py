@@ -352,9 +352,11 @@ class RegisterModel:
                     self.banks[inactive, fit_set, param, i] = to_signed(
                         self.shadow.get(FIT_STAGE + 4 * i, 0), 18)
             elif (data >> 17) & 1:
+                # without the fitter there is no coefficient RAM and a row reads as zeros
                 for i in range(FIT_RESIDUALS):
-                    self.shadow[FIT_STAGE + 4 * i] = int(
-                        self.banks[inactive, fit_set, param, i]) & 0x3FFFF
+                    self.shadow[FIT_STAGE + 4 * i] = (
+                        int(self.banks[inactive, fit_set, param, i]) & 0x3FFFF
+                        if self.build["fit"] else 0)
             return 0
         if addr == COMMIT:
             if self.protected:
