@@ -20,41 +20,53 @@ record = mkdir -p $(BUILD)/status; \
 RTL_F := rtl/lst.f
 VLT   := rtl/lint.vlt
 
+# Builds checked by lint and elab, each with its configuration in lst_pkg.
+# The default build is lst_top as it stands, the others are passed as CFG.
+BUILDS       := default minimal no_fit no_rz no_dedup
+CFG_default  := CFG_DEFAULT
+CFG_minimal  := CFG_MINIMAL
+CFG_no_fit   := CFG_NO_FIT
+CFG_no_rz    := CFG_NO_RZ
+CFG_no_dedup := CFG_NO_DEDUP
+OTHER_BUILDS := $(filter-out default,$(BUILDS))
+
 # Every folder with a files.f is one testbench, top module tb_<name>. The
-# top-level testbench in dv/tb is named top, and its minimal build in
-# dv/tb/minimal top_minimal.
+# top-level testbench in dv/tb is named top, and that of another build in
+# dv/tb/<build> top_<build>.
 UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
-TOP_TESTS  := $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb/minimal/files.f),top_minimal)
+TOP_TESTS  := $(if $(wildcard dv/tb/files.f),top) \
+  $(foreach b,$(OTHER_BUILDS),$(if $(wildcard dv/tb/$b/files.f),top_$b))
 TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
-test_dir    = $(if $(filter top,$1),dv/tb,$(if $(filter top_minimal,$1),dv/tb/minimal,dv/unit/$1))
+test_dir    = $(if $(filter top,$1),dv/tb,$(if $(filter $(TOP_TESTS),$1),dv/tb/$(1:top_%=%),dv/unit/$1))
 
 SBY_FILES  := $(wildcard dv/formal/*/*.sby)
 PROOFS     := $(patsubst dv/formal/%.sby,%,$(SBY_FILES))
 
-.PHONY: all lint lint-default lint-minimal elab test formal mutants summary clean FORCE
+.PHONY: all lint elab test formal mutants summary clean FORCE
 
 all: lint elab test
 
 # LINT
-lint: lint-default lint-minimal
+lint: $(addprefix lint-,$(BUILDS))
 	@$(call record,lint,0)
 
-lint-default:
+lint-default: FORCE
 	$(VERILATOR) --lint-only -Wall --assert $(VLT) -F $(RTL_F) --top-module $(TOP)
 	$(SLANG) -q -Werror -F $(RTL_F) --top $(TOP)
 
-# Verilator takes no struct on -G, so the minimal build goes through a wrapper
-lint-minimal:
+# Verilator takes no struct on -G, so the other builds go through a wrapper
+lint-%: FORCE
 	$(VERILATOR) --lint-only -Wall --assert $(VLT) -F $(RTL_F) rtl/lst_lint_minimal.sv \
-	  +define+LST_TOP=$(TOP) --top-module lst_lint_minimal
-	$(SLANG) -q -Werror -F $(RTL_F) --top $(TOP) -G CFG=lst_pkg::CFG_MINIMAL
+	  +define+LST_TOP=$(TOP) +define+LST_CFG=lst_pkg::$(CFG_$*) --top-module lst_lint_minimal
+	$(SLANG) -q -Werror -F $(RTL_F) --top $(TOP) -G CFG=lst_pkg::$(CFG_$*)
 
 # ELAB
 # Every latch is unintended here. check -assert fails on combinational loops
 # and multiple drivers. read_slang drives an undriven net with x through a
 # buffer, which check takes for a driver, so such buffers are made visible
-# and their nets listed in the log.
-ELAB_SCRIPT = read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP); \
+# and their nets listed in the log. The builds run one after another,
+# because each needs about 11 GB.
+ELAB_SCRIPT = read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP) -G CFG=lst_pkg::$(CFG_$1); \
   hierarchy -check -top $(TOP); \
   proc; \
   flatten; \
@@ -63,12 +75,14 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP); \
   select -list t:$$anyseq %co:+[Y] %co:+[A] %co:+[Y] w:$$auto$$* %d w:* %i; \
   select -assert-none t:$$anyseq
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)' \
-	  || { echo "elab: $(TOP) failed, see $(BUILD)/elab/yosys.log"; $(call record,elab,1); exit 1; }
-	@echo "elab: $(TOP) clean"
+elab: $(addprefix elab-,$(BUILDS))
 	@$(call record,elab,0)
+
+elab-%: FORCE
+	@mkdir -p $(BUILD)/elab/$*
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*/yosys.log -p '$(call ELAB_SCRIPT,$*)' \
+	  || { echo "elab: $(TOP) $* failed, see $(BUILD)/elab/$*/yosys.log"; $(call record,elab,1); exit 1; }
+	@echo "elab: $(TOP) $* clean"
 
 # TEST
 # Each run of a testbench passes only if it exits 0 and closes with a
@@ -81,7 +95,7 @@ elab:
 TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS)))
 
 # Runs whose budget and target figures the summary prints
-FIGURE_RUNS := top/sample_2000 top/sample_2000_spread top_minimal/sample_200 top_minimal/curved_10
+FIGURE_RUNS := top/sample_2000 top/sample_2000_spread top_minimal/sample_2000 top_minimal/sample_2000_spread
 
 test: $(TEST_RESULTS)
 	@pass=0; fail=0; known=0; \
