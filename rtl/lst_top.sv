@@ -127,23 +127,24 @@ module lst_top
 
   // Engine readers of the stores, engine A at index 0
   localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned WAYS = CFG.proj_ways;
 
-  logic       [       1:0][1:0][LANES-1:0] xy_req_valid;
-  logic       [       1:0][1:0][LANES-1:0] xy_req_ready;
-  lst_rdreq_t [       1:0][1:0][LANES-1:0] xy_req;
-  logic       [       1:0][1:0][LANES-1:0] xy_rsp_valid;
-  logic       [       1:0][1:0][LANES-1:0] xy_rsp_ready;
-  lst_rdrsp_t [       1:0][1:0][LANES-1:0] xy_rsp;
-  logic       [       1:0][2:0]            proj_req_valid;
-  logic       [       1:0][2:0]            proj_req_ready;
-  lst_rdreq_t [       1:0][2:0]            proj_req;
-  logic       [       1:0][2:0]            proj_rsp_valid;
-  logic       [       1:0][2:0]            proj_rsp_ready;
-  lst_rdrsp_t [       1:0][2:0]            proj_rsp;
+  logic       [       1:0][     1:0][LANES-1:0] xy_req_valid;
+  logic       [       1:0][     1:0][LANES-1:0] xy_req_ready;
+  lst_rdreq_t [       1:0][     1:0][LANES-1:0] xy_req;
+  logic       [       1:0][     1:0][LANES-1:0] xy_rsp_valid;
+  logic       [       1:0][     1:0][LANES-1:0] xy_rsp_ready;
+  lst_rdrsp_t [       1:0][     1:0][LANES-1:0] xy_rsp;
+  logic       [       1:0][WAYS-1:0][      2:0] proj_req_valid;
+  logic       [       1:0][WAYS-1:0][      2:0] proj_req_ready;
+  lst_rdreq_t [       1:0][WAYS-1:0][      2:0] proj_req;
+  logic       [       1:0][WAYS-1:0][      2:0] proj_rsp_valid;
+  logic       [       1:0][WAYS-1:0][      2:0] proj_rsp_ready;
+  lst_rdrsp_t [       1:0][WAYS-1:0][      2:0] proj_rsp;
 
-  logic       [LAYERS-1:0]                 seed_rd_en;
-  hit_id_t    [LAYERS-1:0]                 seed_rd_idx;
-  lst_hit_t   [LAYERS-1:0]                 seed_rd_hit;
+  logic       [LAYERS-1:0]                      seed_rd_en;
+  hit_id_t    [LAYERS-1:0]                      seed_rd_idx;
+  lst_hit_t   [LAYERS-1:0]                      seed_rd_hit;
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_layer
     lst_ingest #(
@@ -174,10 +175,11 @@ module lst_top
     );
 
     // Readers 0 to LANES-1 are the expand lanes of the engine whose X or Y
-    // layer this is, and the last reader is the other engine's projection.
-    // Layers 3 and 6 serve the other engine's projection only.
+    // layer this is, and readers LANES to LANES+WAYS-1 the other engine's
+    // projection ways. Layers 3 and 6 serve the other engine's projection only.
     localparam bit IS_SEED_LAYER = (j % 3 == 2);
-    localparam int unsigned READERS = IS_SEED_LAYER ? 1 : LANES + 1;
+    localparam int unsigned LANE_READERS = IS_SEED_LAYER ? 0 : LANES;
+    localparam int unsigned READERS = LANE_READERS + WAYS;
     localparam int unsigned OWN = j / 3;
     localparam int unsigned OTHER = 1 - OWN;
     localparam int unsigned ROLE = j % 3;  // X or Y of its own engine, projection index of the other
@@ -200,19 +202,23 @@ module lst_top
       end
     end
 
-    assign req_valid[READERS-1]        = proj_req_valid[OTHER][ROLE];
-    assign req[READERS-1]              = proj_req[OTHER][ROLE];
-    assign proj_req_ready[OTHER][ROLE] = req_ready[READERS-1];
-    assign proj_rsp_valid[OTHER][ROLE] = rsp_valid[READERS-1];
-    assign proj_rsp[OTHER][ROLE]       = rsp[READERS-1];
-    assign rsp_ready[READERS-1]        = proj_rsp_ready[OTHER][ROLE];
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      assign req_valid[LANE_READERS+w]      = proj_req_valid[OTHER][w][ROLE];
+      assign req[LANE_READERS+w]            = proj_req[OTHER][w][ROLE];
+      assign proj_req_ready[OTHER][w][ROLE] = req_ready[LANE_READERS+w];
+      assign proj_rsp_valid[OTHER][w][ROLE] = rsp_valid[LANE_READERS+w];
+      assign proj_rsp[OTHER][w][ROLE]       = rsp[LANE_READERS+w];
+      assign rsp_ready[LANE_READERS+w]      = proj_rsp_ready[OTHER][w][ROLE];
+    end
 
     lst_store #(
-        .CFG      (CFG),
-        .SEED_LIST(IS_SEED_LAYER),
-        .READERS  (READERS),
-        .req_t    (lst_rdreq_t),
-        .rsp_t    (lst_rdrsp_t)
+        .CFG         (CFG),
+        .SEED_LIST   (IS_SEED_LAYER),
+        .READERS     (READERS),
+        .COPIES      (CFG.read_copies[j]),
+        .LANE_READERS(LANE_READERS),
+        .req_t       (lst_rdreq_t),
+        .rsp_t       (lst_rdrsp_t)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_sync_n),
