@@ -26,7 +26,15 @@ module lst_cover
     input logic         [       1:0] eng_out_ready,
     input lst_item_t    [       1:0] eng_out,
     input logic                      stat_valid,
-    input lst_evstat_t               stat
+    input lst_evstat_t               stat,
+
+    // store readers, engine A at index 0
+    input logic       [1:0][              1:0][CFG.lanes-1:0] xy_rsp_valid,
+    input logic       [1:0][              1:0][CFG.lanes-1:0] xy_rsp_ready,
+    input lst_rdrsp_t [1:0][              1:0][CFG.lanes-1:0] xy_rsp,
+    input logic       [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp_valid,
+    input logic       [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp_ready,
+    input lst_rdrsp_t [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp
 );
 
   localparam int unsigned WIN_LAST = CFG.window_size - 1;
@@ -192,6 +200,68 @@ module lst_cover
     end
   end
 
+  // READ COPIES AND PROJECTION WAYS
+  // Hits served per layer, copy and parity bank, from the readers' ports
+  localparam int unsigned WAYS = CFG.proj_ways;
+
+  logic [LAYERS-1:0][7:0][1:0] copy_busy;
+  logic [1:0][WAYS-1:0] way_reading;
+
+  always_comb begin
+    copy_busy = '0;
+    for (int j = 0; j < LAYERS; j++) begin
+      int unsigned own;
+      int unsigned role;
+      int unsigned lanes;
+      own   = j / 3;
+      role  = j % 3;
+      lanes = (role == 2) ? 0 : CFG.lanes;
+      for (int i = 0; i < int'(lanes); i++) begin
+        if (xy_rsp_valid[own][role][i] && xy_rsp_ready[own][role][i]) begin
+          copy_busy[j][reader_copy(CFG.read_copies[j], lanes, i)][xy_rsp[own][role][i].hit.bin[0]] =
+              1'b1;
+        end
+      end
+      for (int w = 0; w < int'(WAYS); w++) begin
+        if (proj_rsp_valid[1-own][w][role] && proj_rsp_ready[1-own][w][role]) begin
+          copy_busy[j][reader_copy(CFG.read_copies[j], lanes, lanes+w)][
+              proj_rsp[1-own][w][role].hit.bin[0]] = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < 2; e++) begin
+      for (int w = 0; w < int'(WAYS); w++) begin
+        way_reading[e][w] = |(proj_rsp_valid[e][w] & proj_rsp_ready[e][w]);
+      end
+    end
+  end
+
+  // Every copy of one bank serving a hit in the same cycle
+  for (genvar j = 0; j < LAYERS; j++) begin : g_cover_copies
+    if (CFG.read_copies[j] > 1) begin : g_copies
+      logic [1:0] all_copies;
+
+      always_comb begin
+        all_copies = '1;
+        for (int c = 0; c < int'(CFG.read_copies[j]); c++) all_copies &= copy_busy[j][c];
+      end
+
+      c_copies_busy :
+      cover property (@(posedge clk) disable iff (!rst_n) |all_copies);
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_cover_ways
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      c_way_reads :
+      cover property (@(posedge clk) disable iff (!rst_n) way_reading[e][w]);
+    end
+    if (WAYS > 1) begin : g_ways
+      c_ways_together :
+      cover property (@(posedge clk) disable iff (!rst_n) &way_reading[e]);
+    end
+  end
+
   // COVER POINTS
   c_road_below_bin0 :
   cover property (@(posedge clk) disable iff (!rst_n) |road_below_first);
@@ -251,5 +321,11 @@ bind lst_top lst_cover #(
     .eng_out_ready (eng_out_ready),
     .eng_out       (eng_out),
     .stat_valid    (stat_valid),
-    .stat          (stat)
+    .stat          (stat),
+    .xy_rsp_valid  (xy_rsp_valid),
+    .xy_rsp_ready  (xy_rsp_ready),
+    .xy_rsp        (xy_rsp),
+    .proj_rsp_valid(proj_rsp_valid),
+    .proj_rsp_ready(proj_rsp_ready),
+    .proj_rsp      (proj_rsp)
 );
