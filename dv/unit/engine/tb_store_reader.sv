@@ -29,12 +29,10 @@ module tb_store_reader
     output int served
 );
 
-  typedef struct {
-    lst_rdrsp_t rsp;
-    longint     due;
-  } item_t;
-
-  item_t  pending  [$];
+  // Two queues side by side, because Verilator names an unpacked struct
+  // after the first instance and clashes across parameter sets
+  lst_rdrsp_t pending    [$];
+  longint     pending_due[$];
   int     queued;
   longint cycle;
   longint last_due;
@@ -81,7 +79,10 @@ module tb_store_reader
     due = cycle + longint'($urandom_range(latency_max, latency_min));
     if (due < last_due) due = last_due;
     last_due = due;
-    foreach (items[i]) pending.push_back('{rsp: items[i], due: due});
+    foreach (items[i]) begin
+      pending.push_back(items[i]);
+      pending_due.push_back(due);
+    end
     queued++;
     requests++;
   endtask
@@ -89,6 +90,7 @@ module tb_store_reader
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending.delete();
+      pending_due.delete();
       queued   = 0;
       cycle    = 0;
       last_due = 0;
@@ -102,24 +104,26 @@ module tb_store_reader
       cycle = cycle + 1;
       if (flush) begin
         pending.delete();
+        pending_due.delete();
         queued = 0;
         rsp_valid <= 1'b0;
         req_ready <= 1'b0;
       end else begin
         if (rsp_valid && rsp_ready) begin
-          if (pending[0].rsp.last) queued--;
+          if (pending[0].last) queued--;
           void'(pending.pop_front());
+          void'(pending_due.pop_front());
           served++;
         end
         if (req_valid && req_ready) accept(req);
 
         if (rsp_valid && !rsp_ready) begin
           rsp_valid <= 1'b1;
-        end else if (pending.size() != 0 && pending[0].due <= cycle && $urandom_range(
+        end else if (pending.size() != 0 && pending_due[0] <= cycle && $urandom_range(
                 99
             ) >= rsp_stall) begin
           rsp_valid <= 1'b1;
-          rsp       <= pending[0].rsp;
+          rsp       <= pending[0];
         end else begin
           rsp_valid <= 1'b0;
         end

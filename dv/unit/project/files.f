@@ -1,5 +1,7 @@
 ../../../rtl/pkg/lst_pkg.sv
 ../../../rtl/common/lst_fifo.sv
+../../../rtl/common/lst_rr_arb.sv
+../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../engine/tb_seed_model_pkg.sv
 ../engine/tb_store_reader.sv

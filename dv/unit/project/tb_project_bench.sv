@@ -1,9 +1,10 @@
-// Projection bench of one engine: DUT, three store readers, scoreboard, stimulus.
+// Projection bench of one engine: DUT, three store readers per way, scoreboard, stimulus.
 module tb_project_bench
   import lst_pkg::*;
   import tb_seed_model_pkg::*;
 #(
-    parameter bit ENGINE = 1'b0
+    parameter lst_cfg_t CFG    = CFG_DEFAULT,
+    parameter bit       ENGINE = 1'b0
 ) (
     input  logic clk,
     output int   passed,
@@ -11,23 +12,25 @@ module tb_project_bench
     output bit   done
 );
 
-  localparam lst_cfg_t CFG = CFG_DEFAULT;
   localparam int HITS = CFG.hit_count;
   localparam int BINS = CFG.bin_count;
+  localparam int WAYS = CFG.proj_ways;
+  localparam int READERS = 3 * WAYS;
+  localparam int SEEDS = 256;  // seed hit numbers of one phase
 
   logic                         rst_n;
   logic                         flush;
   lst_eng_tab_t                 tab;
   logic         [2:0][BINS-1:0] bitmap;
-  logic                         in_valid;
-  logic                         in_ready;
-  lst_trip_t                    in;
-  logic         [2:0]           rd_req_valid;
-  logic         [2:0]           rd_req_ready;
-  lst_rdreq_t   [2:0]           rd_req;
-  logic         [2:0]           rd_rsp_valid;
-  logic         [2:0]           rd_rsp_ready;
-  lst_rdrsp_t   [2:0]           rd_rsp;
+  logic         [WAYS-1:0]           in_valid;
+  logic         [WAYS-1:0]           in_ready;
+  lst_trip_t    [WAYS-1:0]           in;
+  logic         [WAYS-1:0][2:0]      rd_req_valid;
+  logic         [WAYS-1:0][2:0]      rd_req_ready;
+  lst_rdreq_t   [WAYS-1:0][2:0]      rd_req;
+  logic         [WAYS-1:0][2:0]      rd_rsp_valid;
+  logic         [WAYS-1:0][2:0]      rd_rsp_ready;
+  lst_rdrsp_t   [WAYS-1:0][2:0]      rd_rsp;
   logic                         out_valid;
   logic                         out_ready;
   lst_cand_t                    out;
@@ -42,9 +45,9 @@ module tb_project_bench
   int                           latency_max;
   int                           req_stall;
   int                           rsp_stall;
-  int                           store_errors  [3];
-  int                           store_requests[3];
-  int                           store_served  [3];
+  int                           store_errors  [READERS];
+  int                           store_requests[READERS];
+  int                           store_served  [READERS];
 
   lst_project #(
       .CFG   (CFG),
@@ -72,28 +75,30 @@ module tb_project_bench
       .minhit_drop  (minhit_drop)
   );
 
-  for (genvar k = 0; k < 3; k++) begin : g_store
+  for (genvar r = 0; r < READERS; r++) begin : g_store
+    localparam int W = r / 3;
+    localparam int K = r % 3;
     tb_store_reader #(
         .CFG(CFG)
     ) u_store (
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (flush),
-        .hits       (hits[k]),
-        .hit_total  (totals[k]),
+        .hits       (hits[K]),
+        .hit_total  (totals[K]),
         .latency_min(latency_min),
         .latency_max(latency_max),
         .req_stall  (req_stall),
         .rsp_stall  (rsp_stall),
-        .req_valid  (rd_req_valid[k]),
-        .req_ready  (rd_req_ready[k]),
-        .req        (rd_req[k]),
-        .rsp_valid  (rd_rsp_valid[k]),
-        .rsp_ready  (rd_rsp_ready[k]),
-        .rsp        (rd_rsp[k]),
-        .errors     (store_errors[k]),
-        .requests   (store_requests[k]),
-        .served     (store_served[k])
+        .req_valid  (rd_req_valid[W][K]),
+        .req_ready  (rd_req_ready[W][K]),
+        .req        (rd_req[W][K]),
+        .rsp_valid  (rd_rsp_valid[W][K]),
+        .rsp_ready  (rd_rsp_ready[W][K]),
+        .rsp        (rd_rsp[W][K]),
+        .errors     (store_errors[r]),
+        .requests   (store_requests[r]),
+        .served     (store_served[r])
     );
   end
 
@@ -111,16 +116,27 @@ module tb_project_bench
   endfunction
 
   // SCOREBOARD
-  lst_cand_t expected       [$];
-  int        done_expected  [$];
+  // Candidates are expected per seed hit, in the order its items came in,
+  // because ways finish seed hits out of order.
+  lst_cand_t expected       [SEEDS] [$];
+  bit        last_in        [SEEDS];  // the seed hit's last item was taken
+  bit        done_seen      [SEEDS];
+  int        way_of         [SEEDS];
+  int        open_seeds;  // last item taken, completion not yet seen
+  int        open_cands;
   int        drops_expected;
   int        drops_seen;
   int        cands_seen;
   int        found_layers;
   int        ties_seen;
+  int        overtakes;  // candidates out after one of a later seed hit of another way
+  int        latest_seed;
   int        accept_first;
   int        accept_last;
   int        accepts;
+  int        result_first;
+  int        result_last;
+  int        results;
 
   function automatic string cand_text(input lst_cand_t c);
     string text;
@@ -129,6 +145,17 @@ module tb_project_bench
       text = {text, $sformatf(" L%0d id %0d phi %0d z %0d", l + 1, c.id[l], c.phi[l], c.z[l])};
     end
     return text;
+  endfunction
+
+  function automatic void clear_board();
+    for (int s = 0; s < SEEDS; s++) begin
+      expected[s].delete();
+      last_in[s]   = 1'b0;
+      done_seen[s] = 1'b0;
+    end
+    open_seeds  = 0;
+    open_cands  = 0;
+    latest_seed = -1;
   endfunction
 
   // Counts projection layers where two inside hits share the best residual
@@ -174,46 +201,69 @@ module tb_project_bench
 
   always @(posedge clk) begin
     if (rst_n && !flush) begin
-      if (in_valid && in_ready) begin
-        if (accept_first < 0) accept_first = cycle;
-        accept_last = cycle;
-        accepts++;
-        if (!in.none) begin
-          lst_cand_t c;
-          if (project_triplet(CFG, tab, ENGINE, in, lists, c)) expected.push_back(c);
-          else drops_expected++;
-          ties_seen += tie_count(in);
+      for (int w = 0; w < WAYS; w++) begin
+        if (in_valid[w] && in_ready[w]) begin
+          int s;
+          s = int'(in[w].seed_idx);
+          if (accept_first < 0) accept_first = cycle;
+          accept_last = cycle;
+          accepts++;
+          check(!last_in[s] && way_of[s] == w, $sformatf(
+                "stimulus: seed %0d item on way %0d after its last item", s, w));
+          if (!in[w].none) begin
+            lst_cand_t c;
+            if (project_triplet(CFG, tab, ENGINE, in[w], lists, c)) begin
+              expected[s].push_back(c);
+              open_cands++;
+            end else begin
+              drops_expected++;
+            end
+            ties_seen += tie_count(in[w]);
+          end
+          if (in[w].last) begin
+            last_in[s] = 1'b1;
+            open_seeds++;
+          end
         end
-        if (in.last) done_expected.push_back(int'(in.seed_idx));
       end
       if (out_valid && out_ready) begin
-        if (expected.size() == 0) begin
+        int s;
+        s = int'(out.seed_idx);
+        if (result_first < 0) result_first = cycle;
+        result_last = cycle;
+        results++;
+        if (s >= SEEDS || expected[s].size() == 0) begin
           check(1'b0, $sformatf("unexpected candidate %s", cand_text(out)));
         end else begin
           lst_cand_t want;
-          want = expected.pop_front();
+          want = expected[s].pop_front();
+          open_cands--;
           check(out == want, $sformatf("candidate %s, expected %s", cand_text(out), cand_text(want)
                 ));
+          check(!done_seen[s], $sformatf("candidate of seed %0d after its completion", s));
           for (int l = 0; l < LAYERS; l++) found_layers += int'(out.mask[l]);
+          if (s < latest_seed && way_of[latest_seed] != way_of[s]) overtakes++;
+          if (s > latest_seed) latest_seed = s;
         end
         cands_seen++;
       end
-      if (minhit_drop) drops_seen++;
+      if (minhit_drop) begin
+        drops_seen++;
+        if (result_first < 0) result_first = cycle;
+        result_last = cycle;
+        results++;
+      end
       if (seed_done) begin
-        if (done_expected.size() == 0) begin
-          check(1'b0, $sformatf("unexpected completion of seed %0d", seed_done_idx));
-        end else begin
-          int want;
-          want = done_expected.pop_front();
-          check(int'(seed_done_idx) == want, $sformatf(
-                "seed %0d completed, %0d expected", seed_done_idx, want));
-          // Its candidates must be out already, the one leaving now included
-          foreach (expected[i]) begin
-            if (int'(expected[i].seed_idx) == want && !(i == 0 && out_valid && out_ready)) begin
-              check(1'b0, $sformatf("seed %0d completed cands_before_edges its candidates", want));
-              break;
-            end
-          end
+        int s;
+        s = int'(seed_done_idx);
+        // Its candidates must be out already, the one leaving now included
+        check(s < SEEDS && last_in[s] && !done_seen[s], $sformatf(
+              "completion of seed %0d before its last item or twice", s));
+        if (s < SEEDS) begin
+          check(expected[s].size() == 0, $sformatf(
+                "seed %0d completed with %0d candidates still to come", s, expected[s].size()));
+          if (last_in[s] && !done_seen[s]) open_seeds--;
+          done_seen[s] = 1'b1;
         end
       end
     end
@@ -309,43 +359,82 @@ module tb_project_bench
     return t;
   endfunction
 
-  // Seed hits of one to five triplets, a closing item now and then
-  function automatic void add_seeds(ref lst_trip_t trips[$], input int seeds, input int phi_lo,
-                                    input int phi_hi);
+  typedef lst_trip_t trip_queue_t[$];
+
+  // Seed hits of one to five triplets, a closing item now and then, each
+  // on a random way. Two seed hits of a way take turns item by item, as the
+  // lanes merged into one way do.
+  function automatic void add_seeds(ref trip_queue_t streams[WAYS], input int seeds,
+                                    input int phi_lo, input int phi_hi);
+    trip_queue_t items[SEEDS];
+    int          order[WAYS][$];
     for (int s = 0; s < seeds; s++) begin
       int count;
+      int w;
       count = $urandom_range(5, 1);
       for (int i = 0; i < count; i++) begin
-        trips.push_back(random_trip(s, i == count - 1, phi_lo, phi_hi));
+        items[s].push_back(random_trip(s, i == count - 1, phi_lo, phi_hi));
       end
       if ($urandom_range(5) == 0) begin
         lst_trip_t closing;
-        trips[trips.size()-1].last = 1'b0;
+        items[s][items[s].size()-1].last = 1'b0;
         closing = '0;
         closing.seed_idx = cnt_t'(s);
         closing.last = 1'b1;
         closing.none = 1'b1;
-        trips.push_back(closing);
+        items[s].push_back(closing);
+      end
+      w = $urandom_range(WAYS - 1);
+      way_of[s] = w;
+      order[w].push_back(s);
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      int slot[2];
+      int next;
+      slot = '{-1, -1};
+      next = 0;
+      forever begin
+        int k;
+        for (int j = 0; j < 2; j++) begin
+          if (slot[j] < 0 && next < order[w].size()) begin
+            slot[j] = order[w][next];
+            next++;
+          end
+        end
+        if (slot[0] < 0 && slot[1] < 0) break;
+        k = (slot[0] < 0) ? 1 : (slot[1] < 0) ? 0 : int'($urandom_range(1));
+        streams[w].push_back(items[slot[k]].pop_front());
+        if (items[slot[k]].size() == 0) slot[k] = -1;
       end
     end
   endfunction
 
-  task automatic send(input lst_trip_t trips[$]);
+  task automatic send_way(input int w, input trip_queue_t trips);
     foreach (trips[i]) begin
       @(negedge clk);
       while ($urandom_range(
           99
       ) >= valid_percent) begin
-        in_valid = 1'b0;
+        in_valid[w] = 1'b0;
         @(negedge clk);
       end
-      in_valid = 1'b1;
-      in = trips[i];
+      in_valid[w] = 1'b1;
+      in[w] = trips[i];
       @(posedge clk);
-      while (!in_ready) @(posedge clk);
+      while (!in_ready[w]) @(posedge clk);
     end
     @(negedge clk);
-    in_valid = 1'b0;
+    in_valid[w] = 1'b0;
+  endtask
+
+  task automatic send(input trip_queue_t streams[WAYS]);
+    for (int w = 0; w < WAYS; w++) begin
+      fork
+        automatic int way = w;
+        send_way(way, streams[way]);
+      join_none
+    end
+    wait fork;
   endtask
 
   task automatic drain(input string phase);
@@ -353,20 +442,21 @@ module tb_project_bench
     quiet = 0;
     while (quiet < 200) begin
       @(posedge clk);
-      quiet = (expected.size() == 0 && done_expected.size() == 0) ? quiet + 1 : 0;
+      quiet = (open_cands == 0 && open_seeds == 0) ? quiet + 1 : 0;
     end
-    check(expected.size() == 0, $sformatf("%s: %0d candidates missing", phase, expected.size()));
-    check(done_expected.size() == 0, $sformatf(
-          "%s: %0d completions missing", phase, done_expected.size()));
+    check(open_cands == 0, $sformatf("%s: %0d candidates missing", phase, open_cands));
+    check(open_seeds == 0, $sformatf("%s: %0d completions missing", phase, open_seeds));
     check(drops_seen == drops_expected, $sformatf(
           "%s: %0d drops, %0d expected", phase, drops_seen, drops_expected));
-    check(store_errors[0] == 0 && store_errors[1] == 0 && store_errors[2] == 0, $sformatf(
-          "%s: the store model saw a bad request", phase));
+    for (int r = 0; r < READERS; r++) begin
+      check(store_errors[r] == 0, $sformatf("%s: reader %0d saw a bad request", phase, r));
+    end
+    clear_board();
   endtask
 
   task automatic phase_run(input string phase, input int seeds, input int count, input int phi_lo,
                            input int phi_hi, input int grid, input int trip_lo, input int trip_hi);
-    lst_trip_t trips[$];
+    trip_queue_t streams[WAYS];
     hit_list_t layer_hits[3];
     int cands_before;
     int drops_before;
@@ -377,19 +467,22 @@ module tb_project_bench
       layer_hits[k] = random_layer(count, layer_index(ENGINE, 3 + k), phi_lo, phi_hi, grid);
     end
     set_layers(layer_hits);
-    add_seeds(trips, seeds, trip_lo, trip_hi);
-    send(trips);
+    add_seeds(streams, seeds, trip_lo, trip_hi);
+    send(streams);
     drain(phase);
-    $display("engine %0d %s: %0d candidates, %0d dropped", ENGINE, phase,
+    $display("engine %0d, %0d ways, %s: %0d candidates, %0d dropped", ENGINE, WAYS, phase,
              cands_seen - cands_before, drops_expected - drops_before);
   endtask
 
-  // One triplet per cycle with nothing stalled. Each projection span is one
-  // bin, holding one hit or none, so every layer needs one cycle per triplet.
+  // One result per cycle with nothing stalled, the ways taking turns. Each
+  // projection span is one bin, holding one hit or none, so every layer
+  // needs one cycle per triplet. With one way the input runs at that rate
+  // too.
   task automatic full_rate(input string phase, input bit empty_layers, input int count);
-    lst_trip_t trips[$];
+    trip_queue_t streams[WAYS];
     hit_list_t layer_hits[3];
     int span;
+    int out_span;
     random_tab();
     for (int k = 0; k < 3; k++) begin
       int layer;
@@ -420,22 +513,30 @@ module tb_project_bench
       t = random_trip(i, 1'b1, 0, 10);
       t.par = '0;
       t.par.phi0 = par_t'(4 * random_int(0, 2 * HITS) + 1);
-      trips.push_back(t);
+      way_of[i] = i % WAYS;
+      streams[i%WAYS].push_back(t);
     end
     valid_percent = 100;
     ready_percent = 100;
     latency_min = 2;
-    latency_max = 3;
+    latency_max = 2;
     req_stall = 0;
     rsp_stall = 0;
     accept_first = -1;
     accepts = 0;
-    send(trips);
+    result_first = -1;
+    results = 0;
+    send(streams);
     drain(phase);
     span = accept_last - accept_first + 1;
-    check(accepts == count && span == count, $sformatf(
-          "%s: %0d triplets taken in %0d cycles", phase, accepts, span));
-    $display("engine %0d %s: %0d triplets taken in %0d cycles", ENGINE, phase, accepts, span);
+    out_span = result_last - result_first + 1;
+    check(accepts == count && results == count && out_span == count, $sformatf(
+          "%s: %0d results in %0d cycles", phase, results, out_span));
+    if (WAYS == 1) begin
+      check(span == count, $sformatf("%s: %0d triplets taken in %0d cycles", phase, accepts, span));
+    end
+    $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d results in %0d",
+             ENGINE, WAYS, phase, accepts, span, results, out_span);
     valid_percent = 70;
     ready_percent = 70;
     latency_min = 1;
@@ -445,13 +546,17 @@ module tb_project_bench
   endtask
 
   initial begin
-    lst_trip_t trips[$];
+    trip_queue_t streams[WAYS];
     hit_list_t empty[3];
     rst_n = 1'b0;
     flush = 1'b0;
-    in_valid = 1'b0;
+    in_valid = '0;
     in = '0;
     tab = '0;
+    drops_expected = 0;
+    drops_seen = 0;
+    overtakes = 0;
+    clear_board();
     valid_percent = 70;
     ready_percent = 70;
     latency_min = 1;
@@ -479,7 +584,7 @@ module tb_project_bench
 
     // Spans that reach bin 0 or bin 511 by their last bin only
     begin
-      lst_trip_t some[$];
+      trip_queue_t some[WAYS];
       hit_list_t edge_hits[3];
       int pbs[6];
       int cands_before_edges;
@@ -512,7 +617,8 @@ module tb_project_bench
         t = random_trip(i, 1'b1, 0, 10);
         t.par.curv = '0;
         t.par.phi0 = par_t'(100 + 4 * pbs[i] + int'($urandom_range(3)));
-        some.push_back(t);
+        way_of[i] = i % WAYS;
+        some[i%WAYS].push_back(t);
       end
       cands_before_edges = cands_seen;
       send(some);
@@ -523,7 +629,7 @@ module tb_project_bench
 
     // Empty layers
     begin
-      lst_trip_t some[$];
+      trip_queue_t some[WAYS];
       random_tab();
       set_layers(empty);
       add_seeds(some, 20, 0, 1000);
@@ -531,35 +637,34 @@ module tb_project_bench
       drain("empty");
     end
 
-    full_rate("full_rate_empty", 1'b1, 300);
-    full_rate("full_rate_one_hit", 1'b0, 300);
+    full_rate("full_rate_empty", 1'b1, 240);
+    full_rate("full_rate_one_hit", 1'b0, 240);
 
     // Flush in mid-stream, then new work
     random_tab();
     for (int k = 0; k < 3; k++)
     empty[k] = random_layer(100, layer_index(ENGINE, 3 + k), 0, 1500, 4);
     set_layers(empty);
-    trips.delete();
-    add_seeds(trips, 30, 0, 1500);
+    add_seeds(streams, 30, 0, 1500);
     fork
-      send(trips);
+      send(streams);
       begin
         repeat (50) @(posedge clk);
         @(negedge clk);
         flush = 1'b1;
         @(negedge clk);
         flush = 1'b0;
-        expected.delete();
-        done_expected.delete();
+        clear_board();
         drops_expected = drops_seen;
       end
     join
     drain("flush");
 
-    $display("engine %0d: %0d candidates, %0d layer hits, %0d ties, %0d drops", ENGINE, cands_seen,
-             found_layers, ties_seen, drops_seen);
+    $display("engine %0d, %0d ways: %0d candidates, %0d layer hits, %0d ties, %0d drops, %0d overtakes",
+             ENGINE, WAYS, cands_seen, found_layers, ties_seen, drops_seen, overtakes);
     check(ties_seen > 0, "no equal residuals were met");
     check(drops_seen > 0, "no candidate was dropped for too few hits");
+    check(WAYS == 1 || overtakes > 0, "no seed hit of one way overtook one of another");
     done = 1'b1;
   end
 
