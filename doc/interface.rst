@@ -247,10 +247,12 @@ shipped builds). After coincidence, a seed hit with no road is counted and
 goes no further. Any other seed hit goes with its road vector to the
 lowest-numbered lane whose input register is empty, and the loop stalls
 while every input register is full. A lane handles all roads of its seed
-hit, so that seed hit's triplets keep the order given under Triplets. The
-lanes' triplets enter projection one per cycle, round-robin over the lanes
-that have one ready. Candidates of different seed hits can therefore
-interleave and leave an engine out of seed order.
+hit, so that seed hit's triplets keep the order given under Triplets.
+Projection has P ways (``proj_ways`` in the configuration, 1 in the default
+build and 2 in the minimal one). Lane i feeds way i mod P, and each way
+takes one triplet per cycle, round-robin over its lanes that have one ready.
+Candidates of different seed hits can therefore interleave and leave an
+engine out of seed order.
 
 The loop time of an event (``EV_LOOP_A``, ``EV_LOOP_B``) counts the cycles
 from the one in which the first seed hit is taken by a lane or dropped for
@@ -361,8 +363,19 @@ The candidate has 3 hits plus one per projection layer with a hit. A
 candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
 dropped and counted. Its mask has a bit per layer with a hit.
 
+Each projection way has its own reader on each projection layer and works
+through its triplets in the order it took them. Because one lane carries a
+whole seed hit and feeds one way, every triplet of a seed hit passes through
+the same way in the order given under Triplets. The results of the ways
+(a candidate, a candidate dropped under ``min_hits``, or the end of a seed
+hit) leave projection one per cycle, round-robin over the ways that have
+one. A seed hit's work has left projection when the result of its last
+triplet has left.
+
 Within a seed hit, candidates leave the engine in road order, then triplet
-order. Seed hits of different lanes interleave (see Seeding).
+order, for any P. Duplicate removal breaks chi-square ties by this order, so
+the number of ways never changes which duplicate survives. Seed hits of
+different lanes and ways interleave (see Seeding).
 
 Store reads
 ~~~~~~~~~~~
@@ -921,9 +934,13 @@ Meeting requests
   event.
 * A seed hit with roads finds several lanes free: it goes to the
   lowest-numbered one.
-* Several lanes have a triplet ready for projection in one cycle: they are
-  taken round-robin, one per cycle. The interleaving is free because
-  duplicate removal restores the output order.
+* Several lanes of one projection way have a triplet ready in one cycle:
+  the way takes them round-robin, one per cycle.
+* Several projection ways have a result in one cycle: they leave
+  round-robin, one per cycle.
+* In both cases the interleaving of seed hits is free because duplicate
+  removal restores the output order, and the order within a seed hit does
+  not depend on it.
 * Both engines offer a candidate to the fitter in one cycle: they are taken
   alternately. The interleaving is free because duplicate removal restores
   the output order.

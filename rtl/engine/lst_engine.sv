@@ -40,13 +40,13 @@ module lst_engine
     output logic [1:0][CFG.lanes-1:0] xy_rsp_ready,
     input  rsp_t [1:0][CFG.lanes-1:0] xy_rsp,
 
-    // projection readers in ascending layer order
-    output logic [2:0] proj_req_valid,
-    input  logic [2:0] proj_req_ready,
-    output req_t [2:0] proj_req,
-    input  logic [2:0] proj_rsp_valid,
-    output logic [2:0] proj_rsp_ready,
-    input  rsp_t [2:0] proj_rsp,
+    // projection readers per way in ascending layer order
+    output logic [CFG.proj_ways-1:0][2:0] proj_req_valid,
+    input  logic [CFG.proj_ways-1:0][2:0] proj_req_ready,
+    output req_t [CFG.proj_ways-1:0][2:0] proj_req,
+    input  logic [CFG.proj_ways-1:0][2:0] proj_rsp_valid,
+    output logic [CFG.proj_ways-1:0][2:0] proj_rsp_ready,
+    input  rsp_t [CFG.proj_ways-1:0][2:0] proj_rsp,
 
     // candidates and markers to the fitter
     output logic  out_valid,
@@ -58,14 +58,17 @@ module lst_engine
 );
 
   localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned WAYS = CFG.proj_ways;
+  localparam int unsigned WAY_LANES = (LANES + WAYS - 1) / WAYS;  // lanes merged into one way
   localparam int unsigned SEEDS = CFG.hit_count;
   localparam int unsigned SEED_W = $clog2(SEEDS);
   localparam int unsigned GROUP = (SEEDS < 16) ? SEEDS : 16;  // seed hits per prefix group
   localparam int unsigned GROUPS = SEEDS / GROUP;
   localparam int unsigned PREFIX_WAIT = 2;  // cycles from a settled bitmap to the prefix
 
-  if (LANES < 1 || SEEDS != GROUPS * GROUP) begin : g_bad_size
-    $error("lst_engine: needs a lane and a hit count that is a multiple of the prefix group");
+  if (LANES < WAYS || WAYS < 1 || SEEDS != GROUPS * GROUP) begin : g_bad_size
+    $error("lst_engine: needs a lane per way and a hit count that is a multiple of the prefix group"
+           );
   end
 
   typedef enum logic [2:0] {
@@ -140,18 +143,20 @@ module lst_engine
   logic                               disp_take;  // taken by a lane or dropped for no road
   logic                               disp_last;  // the event's last seed hit
 
-  // LANES AND MERGE
+  // LANES, MERGE AND SEED PARAMETERS
   logic         [          LANES-1:0] lane_halt;
   logic         [          LANES-1:0] lane_out_valid;
   logic         [          LANES-1:0] lane_out_ready;
-  lst_trip_t    [          LANES-1:0] lane_out;
-  logic         [          LANES-1:0] merge_grant;
-  logic                               merge_valid;
-  logic                               merge_ready;
-  lst_trip_t                          merge;
-  logic                               trip_valid;
-  logic                               trip_ready;
-  lst_trip_t                          trip;
+  lst_triplet_t [          LANES-1:0] lane_out;
+  logic         [           WAYS-1:0] merge_valid;
+  logic         [           WAYS-1:0] merge_ready;
+  lst_triplet_t [           WAYS-1:0] merge;
+  logic         [           WAYS-1:0] par_valid;
+  logic         [           WAYS-1:0] par_ready;
+  lst_trip_t    [           WAYS-1:0] par_out;
+  logic         [           WAYS-1:0] trip_valid;
+  logic         [           WAYS-1:0] trip_ready;
+  lst_trip_t    [           WAYS-1:0] trip;
 
   // PROJECT AND OUTPUT
   logic                               project_out_valid;
@@ -386,45 +391,86 @@ module lst_engine
   end
 
   // MERGE
-  // One lane carries a whole seed hit, so a per-item round robin keeps the
-  // order inside each seed hit.
-  lst_rr_arb #(
-      .N(LANES)
-  ) u_merge_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (lane_out_valid),
-      .take (merge_ready),
-      .grant(merge_grant)
-  );
+  // Way w merges lanes w, w + P and so on, item by item. One lane carries
+  // a whole seed hit, so the items of a seed hit keep their order in one
+  // way.
+  for (genvar w = 0; w < WAYS; w++) begin : g_merge
+    logic         [WAY_LANES-1:0] req;
+    logic         [WAY_LANES-1:0] grant;
+    lst_triplet_t [WAY_LANES-1:0] slot;
 
-  always_comb begin
-    merge = '0;
-    for (int i = 0; i < LANES; i++) begin
-      if (merge_grant[i]) merge = lane_out[i];
+    for (genvar j = 0; j < WAY_LANES; j++) begin : g_slot
+      localparam int unsigned LANE = j * WAYS + w;
+      if (LANE < LANES) begin : g_lane
+        assign req[j]               = lane_out_valid[LANE];
+        assign slot[j]              = lane_out[LANE];
+        assign lane_out_ready[LANE] = merge_ready[w] && grant[j];
+      end else begin : g_none
+        assign req[j]  = 1'b0;
+        assign slot[j] = '0;
+      end
     end
+
+    if (WAY_LANES > 1) begin : g_arb
+      lst_rr_arb #(
+          .N(WAY_LANES)
+      ) u_arb (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (req),
+          .take (merge_ready[w]),
+          .grant(grant)
+      );
+    end else begin : g_single
+      assign grant = req;
+    end
+
+    always_comb begin
+      merge[w] = '0;
+      for (int j = 0; j < WAY_LANES; j++) begin
+        if (grant[j]) merge[w] = slot[j];
+      end
+    end
+
+    assign merge_valid[w] = (req != '0);
   end
 
-  assign merge_valid    = (lane_out_valid != '0);
-  assign lane_out_ready = merge_ready ? merge_grant : '0;
-
-  // verilator lint_off PINCONNECTEMPTY
-  // No queue in this unit needs its fill level
-  lst_fifo #(
-      .T    (lst_trip_t),
-      .DEPTH(CFG.seed_fifo_depth)
-  ) u_seed_q (
+  // SEED PARAMETERS
+  lst_expand_par #(
+      .CFG (CFG),
+      .WAYS(WAYS)
+  ) u_par (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
+      .coef     (tab.seed_coef),
       .in_valid (merge_valid),
       .in_ready (merge_ready),
-      .in_data  (merge),
-      .out_valid(trip_valid),
-      .out_ready(trip_ready),
-      .out_data (trip),
-      .count    ()
+      .in       (merge),
+      .out_valid(par_valid),
+      .out_ready(par_ready),
+      .out      (par_out)
   );
+
+  // verilator lint_off PINCONNECTEMPTY
+  // No queue in this unit needs its fill level
+  for (genvar w = 0; w < WAYS; w++) begin : g_seed_q
+    lst_fifo #(
+        .T    (lst_trip_t),
+        .DEPTH(CFG.seed_fifo_depth)
+    ) u_seed_q (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .in_valid (par_valid[w]),
+        .in_ready (par_ready[w]),
+        .in_data  (par_out[w]),
+        .out_valid(trip_valid[w]),
+        .out_ready(trip_ready[w]),
+        .out_data (trip[w]),
+        .count    ()
+    );
+  end
 
   // PROJECT
   lst_project #(
@@ -610,11 +656,13 @@ module lst_engine
   a_seed_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_take |-> coinc_ctx.seed.seed_idx < seed_total);
-  a_merge_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_out_ready));
-  a_merge_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    merge_valid && !merge_ready |=> merge_valid);
+  for (genvar w = 0; w < WAYS; w++) begin : g_merge_check
+    a_merge_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_merge[w].grant));
+    a_merge_held :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      merge_valid[w] && !merge_ready[w] |=> merge_valid[w]);
+  end
   a_align_in_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     align_in_valid && !align_in_ready |=> align_in_valid && $stable(
@@ -628,7 +676,8 @@ module lst_engine
   a_end_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == ST_END |-> !(pend_valid || hold_valid || align_out_valid || coinc_out_valid
-      || merge_valid || trip_valid || cand_valid || loop_arm || loop_on) && (lane_free == '1));
+      || (merge_valid != '0) || (par_valid != '0) || (trip_valid != '0) || cand_valid || loop_arm
+      || loop_on) && (lane_free == '1));
 `endif
 
 endmodule

@@ -96,15 +96,19 @@ module lst_project
   // WAY ARBITER
   // A result without a candidate takes its turn like one, so a way's
   // completions and drops stay in order with its candidates.
-  lst_rr_arb #(
-      .N(WAYS)
-  ) u_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (way_valid),
-      .take (stage_load),
-      .grant(grant)
-  );
+  if (WAYS > 1) begin : g_arb
+    lst_rr_arb #(
+        .N(WAYS)
+    ) u_arb (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .req  (way_valid),
+        .take (stage_load),
+        .grant(grant)
+    );
+  end else begin : g_single
+    assign grant = way_valid;
+  end
 
   always_comb begin
     pick      = '0;

@@ -25,12 +25,14 @@ module lst_engine_complete_check
     input logic [               1:0][CFG.lanes-1:0] xy_req_ready,
     input logic [               1:0][CFG.lanes-1:0] xy_rsp_valid,
     input logic [               1:0][CFG.lanes-1:0] xy_rsp_ready,
-    input logic                                     trip_valid,
-    input logic                                     trip_ready,
-    input logic [               2:0]                proj_req_valid,
-    input logic [               2:0]                proj_req_ready,
-    input logic [               2:0]                proj_rsp_valid,
-    input logic [               2:0]                proj_rsp_ready,
+    input logic [ CFG.proj_ways-1:0]                par_valid,
+    input logic [ CFG.proj_ways-1:0]                par_ready,
+    input logic [ CFG.proj_ways-1:0]                trip_valid,
+    input logic [ CFG.proj_ways-1:0]                trip_ready,
+    input logic [ CFG.proj_ways-1:0][          2:0] proj_req_valid,
+    input logic [ CFG.proj_ways-1:0][          2:0] proj_req_ready,
+    input logic [ CFG.proj_ways-1:0][          2:0] proj_rsp_valid,
+    input logic [ CFG.proj_ways-1:0][          2:0] proj_rsp_ready,
     input logic                                     project_out_valid,
     input logic                                     seed_done,
     input logic                                     project_out_ready,
@@ -64,10 +66,19 @@ module lst_engine_complete_check
             && lst_engine.g_lane[i].u_lane.u_expand.tok_ready);
   end
 
+  // Inside projection: jobs into the layer queues and results into the
+  // output stage
+  logic [CFG.proj_ways-1:0] way_moves;
+
+  for (genvar w = 0; w < CFG.proj_ways; w++) begin : g_way
+    assign way_moves[w] = lst_engine.u_project.g_way[w].u_way.job_push
+        || (lst_engine.u_project.way_valid[w] && lst_engine.u_project.way_ready[w]);
+  end
+
   assign moves = seed_rd_en || disp_take || (lane_moves != '0)
       || ((lane_out_valid & lane_out_ready) != '0)
       || ((xy_req_valid & xy_req_ready) != '0) || ((xy_rsp_valid & xy_rsp_ready) != '0)
-      || (trip_valid && trip_ready) || lst_engine.u_project.job_push
+      || ((par_valid & par_ready) != '0) || ((trip_valid & trip_ready) != '0) || (way_moves != '0)
       || ((proj_req_valid & proj_req_ready) != '0) || ((proj_rsp_valid & proj_rsp_ready) != '0)
       || ((project_out_valid || seed_done) && project_out_ready)
       || cand_pop || (out_valid && out_ready);
@@ -117,7 +128,7 @@ module lst_engine_complete_check
     end else if (running) begin
       age <= age + 1'b1;
       if (disp_take && !noroad) roads <= roads + count_t'($countones(coinc_roads));
-      if (trip_valid && trip_ready) items <= items + 1'b1;
+      items <= items + count_t'($countones(trip_valid & trip_ready));
       xy_hits   <= xy_hits + count_t'($countones(xy_rsp_valid & xy_rsp_ready));
       proj_hits <= proj_hits + count_t'($countones(proj_rsp_valid & proj_rsp_ready));
       steps     <= steps + count_t'($countones(lane_steps));

@@ -3,7 +3,8 @@ module lst_engine_complete_fv
   import lst_pkg::*;
 #(
     parameter bit          ENGINE   = 1'b0,
-    parameter int unsigned MAX_HITS = CFG_FORMAL.hit_count  // hits filled per layer and event
+    parameter int unsigned WAYS     = CFG_FORMAL.proj_ways,
+    parameter int unsigned MAX_HITS = CFG_FORMAL.hit_count   // hits filled per layer and event
 ) (
     input logic clk,
 
@@ -32,8 +33,16 @@ module lst_engine_complete_fv
     input logic       [1:0][CFG_FORMAL.lanes-1:0] other_lane_rsp_ready
 );
 
-  localparam lst_cfg_t CFG = CFG_FORMAL;
+  function automatic lst_cfg_t formal_cfg(input int unsigned ways);
+    lst_cfg_t cfg;
+    cfg = CFG_FORMAL;
+    cfg.proj_ways = ways;
+    return cfg;
+  endfunction
+
+  localparam lst_cfg_t CFG = formal_cfg(WAYS);
   localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned PJ = LANES + WAYS;  // readers of the first two projection layers
   localparam int unsigned BINS = CFG.bin_count;
   localparam int unsigned BW = $clog2(BINS);
   localparam int unsigned LAYERS_USED = 6;
@@ -76,12 +85,12 @@ module lst_engine_complete_fv
   logic       [            1:0][  LANES:0] xy_rsp_valid;
   logic       [            1:0][  LANES:0] xy_rsp_ready;
   lst_rdrsp_t [            1:0][  LANES:0] xy_rsp;
-  logic       [            1:0][  LANES:0] pj_valid;
-  logic       [            1:0][  LANES:0] pj_ready;
-  lst_rdreq_t [            1:0][  LANES:0] pj_req;
-  logic       [            1:0][  LANES:0] pj_rsp_valid;
-  logic       [            1:0][  LANES:0] pj_rsp_ready;
-  lst_rdrsp_t [            1:0][  LANES:0] pj_rsp;
+  logic       [            1:0][   PJ-1:0] pj_valid;
+  logic       [            1:0][   PJ-1:0] pj_ready;
+  lst_rdreq_t [            1:0][   PJ-1:0] pj_req;
+  logic       [            1:0][   PJ-1:0] pj_rsp_valid;
+  logic       [            1:0][   PJ-1:0] pj_rsp_ready;
+  lst_rdrsp_t [            1:0][   PJ-1:0] pj_rsp;
 
   logic       [            1:0][LANES-1:0] lane_req_valid;
   logic       [            1:0][LANES-1:0] lane_req_ready;
@@ -89,12 +98,18 @@ module lst_engine_complete_fv
   logic       [            1:0][LANES-1:0] lane_rsp_valid;
   logic       [            1:0][LANES-1:0] lane_rsp_ready;
   lst_rdrsp_t [            1:0][LANES-1:0] lane_rsp;
-  logic       [            2:0]            proj_req_valid;
-  logic       [            2:0]            proj_req_ready;
-  lst_rdreq_t [            2:0]            proj_req;
-  logic       [            2:0]            proj_rsp_valid;
-  logic       [            2:0]            proj_rsp_ready;
-  lst_rdrsp_t [            2:0]            proj_rsp;
+  logic       [       WAYS-1:0][      2:0] proj_req_valid;
+  logic       [       WAYS-1:0][      2:0] proj_req_ready;
+  lst_rdreq_t [       WAYS-1:0][      2:0] proj_req;
+  logic       [       WAYS-1:0][      2:0] proj_rsp_valid;
+  logic       [       WAYS-1:0][      2:0] proj_rsp_ready;
+  lst_rdrsp_t [       WAYS-1:0][      2:0] proj_rsp;
+  logic       [       WAYS-1:0]            last_valid;
+  logic       [       WAYS-1:0]            last_ready;
+  lst_rdreq_t [       WAYS-1:0]            last_req;
+  logic       [       WAYS-1:0]            last_rsp_valid;
+  logic       [       WAYS-1:0]            last_rsp_ready;
+  lst_rdrsp_t [       WAYS-1:0]            last_rsp;
 
   logic                                    seed_rd_en;
   hit_id_t                                 seed_rd_idx;
@@ -140,17 +155,23 @@ module lst_engine_complete_fv
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_proj
-    assign pj_valid[k] = {proj_req_valid[k], other_lane_valid[k]};
-    assign pj_req[k] = {proj_req[k], other_lane[k]};
-    assign proj_req_ready[k] = pj_ready[k][LANES];
-    assign proj_rsp_valid[k] = pj_rsp_valid[k][LANES];
-    assign proj_rsp[k] = pj_rsp[k][LANES];
-    assign pj_rsp_ready[k] = {proj_rsp_ready[k], other_lane_rsp_ready[k]};
+    assign pj_valid[k][LANES-1:0] = other_lane_valid[k];
+    assign pj_req[k][LANES-1:0] = other_lane[k];
+    assign pj_rsp_ready[k][LANES-1:0] = other_lane_rsp_ready[k];
+
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      assign pj_valid[k][LANES+w] = proj_req_valid[w][k];
+      assign pj_req[k][LANES+w] = proj_req[w][k];
+      assign proj_req_ready[w][k] = pj_ready[k][LANES+w];
+      assign proj_rsp_valid[w][k] = pj_rsp_valid[k][LANES+w];
+      assign proj_rsp[w][k] = pj_rsp[k][LANES+w];
+      assign pj_rsp_ready[k][LANES+w] = proj_rsp_ready[w][k];
+    end
 
     lst_store #(
         .CFG      (CFG),
         .SEED_LIST(1'b0),
-        .READERS  (LANES + 1)
+        .READERS  (PJ)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -176,10 +197,19 @@ module lst_engine_complete_fv
   end
 
   // The other engine's seed layer; its seed list is not this engine's
+  for (genvar w = 0; w < WAYS; w++) begin : g_last
+    assign last_valid[w] = proj_req_valid[w][2];
+    assign last_req[w] = proj_req[w][2];
+    assign proj_req_ready[w][2] = last_ready[w];
+    assign proj_rsp_valid[w][2] = last_rsp_valid[w];
+    assign proj_rsp[w][2] = last_rsp[w];
+    assign last_rsp_ready[w] = proj_rsp_ready[w][2];
+  end
+
   lst_store #(
       .CFG      (CFG),
       .SEED_LIST(1'b0),
-      .READERS  (1)
+      .READERS  (WAYS)
   ) u_proj_last (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -192,12 +222,12 @@ module lst_engine_complete_fv
       .rd_flush    (ev_cut),
       .bitmap      (bitmap[4]),
       .count       (count[4]),
-      .rd_req_valid(proj_req_valid[2]),
-      .rd_req_ready(proj_req_ready[2]),
-      .rd_req      (proj_req[2]),
-      .rd_rsp_valid(proj_rsp_valid[2]),
-      .rd_rsp_ready(proj_rsp_ready[2]),
-      .rd_rsp      (proj_rsp[2]),
+      .rd_req_valid(last_valid),
+      .rd_req_ready(last_ready),
+      .rd_req      (last_req),
+      .rd_rsp_valid(last_rsp_valid),
+      .rd_rsp_ready(last_rsp_ready),
+      .rd_rsp      (last_rsp),
       .seed_rd_en  (1'b0),
       .seed_rd_idx ('0),
       .seed_rd_hit (seed_hit[4])
@@ -430,10 +460,20 @@ module lst_engine_complete_fv
             && u_engine.g_lane[i].u_lane.u_expand.tok_ready);
   end
 
+  // Inside projection: jobs into the layer queues and results into the
+  // output stage
+  logic [WAYS-1:0] way_moves;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way_moves
+    assign way_moves[w] = u_engine.u_project.g_way[w].u_way.job_push
+        || (u_engine.u_project.way_valid[w] && u_engine.u_project.way_ready[w]);
+  end
+
   assign moves = seed_rd_en || u_engine.disp_take || (lane_moves != '0)
       || ((u_engine.lane_out_valid & u_engine.lane_out_ready) != '0)
       || ((lane_req_valid & lane_req_ready) != '0) || ((lane_rsp_valid & lane_rsp_ready) != '0)
-      || (u_engine.trip_valid && u_engine.trip_ready) || u_engine.u_project.job_push
+      || ((u_engine.par_valid & u_engine.par_ready) != '0)
+      || ((u_engine.trip_valid & u_engine.trip_ready) != '0) || (way_moves != '0)
       || ((proj_req_valid & proj_req_ready) != '0) || ((proj_rsp_valid & proj_rsp_ready) != '0)
       || ((u_engine.project_out_valid || u_engine.seed_done) && u_engine.project_out_ready)
       || u_engine.cand_pop || (out_valid && out_ready);

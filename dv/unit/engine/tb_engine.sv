@@ -1,17 +1,20 @@
-// Engine testbench, engines A and B side by side.
+// Engine testbench, engines A and B with one projection way and with the minimal build's ways.
 module tb_engine;
   import lst_pkg::*;
 
   localparam int WATCHDOG = 1_000_000;
+  localparam int BENCHES = 4;
 
   // Exit status without the simulator's own abort message after the result line
   import "DPI-C" function void exit(input int status);
 
   logic clk;
-  int   passed[2];
-  int   failed[2];
-  bit   done  [2];
+  int   passed [BENCHES];
+  int   failed [BENCHES];
+  bit   done   [BENCHES];
   int   cycle;
+  int   pass_sum;
+  int   fail_sum;
 
   // A run picks its random stream with +seed
   initial begin
@@ -22,34 +25,37 @@ module tb_engine;
 
   always #5 clk = !clk;
 
-  tb_engine_bench #(
-      .ENGINE(1'b0)
-  ) u_bench_a (
-      .clk   (clk),
-      .passed(passed[0]),
-      .failed(failed[0]),
-      .done  (done[0])
-  );
+  for (genvar b = 0; b < BENCHES; b++) begin : g_bench
+    tb_engine_bench #(
+        .CFG   ((b < 2) ? CFG_DEFAULT : CFG_MINIMAL),
+        .ENGINE(1'(b % 2))
+    ) u_bench (
+        .clk   (clk),
+        .passed(passed[b]),
+        .failed(failed[b]),
+        .done  (done[b])
+    );
+  end
 
-  tb_engine_bench #(
-      .ENGINE(1'b1)
-  ) u_bench_b (
-      .clk   (clk),
-      .passed(passed[1]),
-      .failed(failed[1]),
-      .done  (done[1])
-  );
+  always_comb begin
+    pass_sum = 0;
+    fail_sum = 0;
+    for (int b = 0; b < BENCHES; b++) begin
+      pass_sum += passed[b];
+      fail_sum += failed[b];
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
       $display("watchdog: no end after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed[0] + passed[1], failed[0] + failed[1] + 1);
+      $display("%0d passed, %0d failed", pass_sum, fail_sum + 1);
       exit(1);
     end
-    if (done[0] && done[1]) begin
-      $display("%0d passed, %0d failed", passed[0] + passed[1], failed[0] + failed[1]);
-      if (failed[0] + failed[1] != 0) exit(1);
+    if (done.and()) begin
+      $display("%0d passed, %0d failed", pass_sum, fail_sum);
+      if (fail_sum != 0) exit(1);
       $finish;
     end
   end

@@ -3,7 +3,8 @@ module tb_engine_bench
   import lst_pkg::*;
   import tb_seed_model_pkg::*;
 #(
-    parameter bit ENGINE = 1'b0
+    parameter lst_cfg_t CFG    = CFG_DEFAULT,
+    parameter bit       ENGINE = 1'b0
 ) (
     input  logic clk,
     output int   passed,
@@ -11,12 +12,12 @@ module tb_engine_bench
     output bit   done
 );
 
-  localparam lst_cfg_t CFG = CFG_DEFAULT;
   localparam int HITS = CFG.hit_count;
   localparam int BINS = CFG.bin_count;
   localparam int LANES = CFG.lanes;
+  localparam int WAYS = CFG.proj_ways;
   localparam int ROLES = 5;  // X, Y, then the three projection layers
-  localparam int READERS = 2 * LANES + 3;  // X and Y per lane, then projection
+  localparam int READERS = 2 * LANES + 3 * WAYS;  // X and Y per lane, then projection per way
   localparam int LOOP_LATENCY = 5;  // seed read to dispatch, nothing stalled
   localparam int QUIET_LIMIT = 20_000;  // cycles without any engine activity
 
@@ -40,19 +41,19 @@ module tb_engine_bench
   logic         [        1:0][LANES-1:0] xy_rsp_valid;
   logic         [        1:0][LANES-1:0] xy_rsp_ready;
   lst_rdrsp_t   [        1:0][LANES-1:0] xy_rsp;
-  logic         [        2:0]            proj_req_valid;
-  logic         [        2:0]            proj_req_ready;
-  lst_rdreq_t   [        2:0]            proj_req;
-  logic         [        2:0]            proj_rsp_valid;
-  logic         [        2:0]            proj_rsp_ready;
-  lst_rdrsp_t   [        2:0]            proj_rsp;
+  logic         [   WAYS-1:0][      2:0] proj_req_valid;
+  logic         [   WAYS-1:0][      2:0] proj_req_ready;
+  lst_rdreq_t   [   WAYS-1:0][      2:0] proj_req;
+  logic         [   WAYS-1:0][      2:0] proj_rsp_valid;
+  logic         [   WAYS-1:0][      2:0] proj_rsp_ready;
+  lst_rdrsp_t   [   WAYS-1:0][      2:0] proj_rsp;
   logic                                  out_valid;
   logic                                  out_ready;
   lst_item_t                             out;
   logic                                  minhit_drop;
 
   // Reader r serves role k and lane i as r = k * LANES + i for X and Y,
-  // and r = 2 * LANES + k - 2 for the projection layers
+  // and way w as r = 2 * LANES + 3 * w + k - 2 for the projection layers
   logic         [READERS-1:0]            rd_req_valid;
   logic         [READERS-1:0]            rd_req_ready;
   lst_rdreq_t   [READERS-1:0]            rd_req;
@@ -125,18 +126,20 @@ module tb_engine_bench
     end
   end
 
-  for (genvar k = 0; k < 3; k++) begin : g_proj
-    localparam int R = 2 * LANES + k;
-    assign rd_req_valid[R]   = proj_req_valid[k];
-    assign rd_req[R]         = proj_req[k];
-    assign proj_req_ready[k] = rd_req_ready[R];
-    assign proj_rsp_valid[k] = rd_rsp_valid[R];
-    assign proj_rsp[k]       = rd_rsp[R];
-    assign rd_rsp_ready[R]   = proj_rsp_ready[k];
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    for (genvar k = 0; k < 3; k++) begin : g_proj
+      localparam int R = 2 * LANES + 3 * w + k;
+      assign rd_req_valid[R]      = proj_req_valid[w][k];
+      assign rd_req[R]            = proj_req[w][k];
+      assign proj_req_ready[w][k] = rd_req_ready[R];
+      assign proj_rsp_valid[w][k] = rd_rsp_valid[R];
+      assign proj_rsp[w][k]       = rd_rsp[R];
+      assign rd_rsp_ready[R]      = proj_rsp_ready[w][k];
+    end
   end
 
   for (genvar r = 0; r < READERS; r++) begin : g_store
-    localparam int ROLE = (r < 2 * LANES) ? r / LANES : r - 2 * LANES + 2;
+    localparam int ROLE = (r < 2 * LANES) ? r / LANES : (r - 2 * LANES) % 3 + 2;
     tb_store_reader #(
         .CFG(CFG)
     ) u_store (
@@ -185,7 +188,7 @@ module tb_engine_bench
       passed++;
     end else begin
       failed++;
-      if (failed <= 20) $display("FAIL engine %0d cycle %0d: %s", ENGINE, cycle, what);
+      if (failed <= 20) $display("FAIL %s cycle %0d: %s", who, cycle, what);
     end
   endfunction
 
@@ -275,6 +278,13 @@ module tb_engine_bench
   int cut_cycle;
   int take_order_errors;
   int reordered;  // candidates out after one of a later seed hit, all events
+  int proj_items;  // items into projection, this event
+  int sum_seeds;  // full-speed events
+  int sum_loop;
+  int sum_items;
+  int sum_cycles;
+  int run_seed;
+  string who;
   bit end_offered;
   bit cut_applied;  // a cut came before the engine offered its END
 
@@ -294,6 +304,7 @@ module tb_engine_bench
       if (ev_cut && !end_offered && !(out_valid && out.kind == ITEM_END)) cut_applied = 1'b1;
       if (out_valid && out.kind == ITEM_END) end_offered = 1'b1;
       if (ev_cut && cut_cycle < 0) cut_cycle = cycle;
+      proj_items += $countones(u_dut.trip_valid & u_dut.trip_ready);
       if (out_valid && out_ready) begin
         items.push_back(out);
         item_cycle.push_back(cycle);
@@ -422,6 +433,7 @@ module tb_engine_bench
     cut_applied = 1'b0;
     done_seen = 0;
     minhit_seen = 0;
+    proj_items = 0;
     for (int r = 0; r < READERS; r++) errors_base[r] = store_errors[r];
     activity = cycle;
     ev_start = 1'b1;
@@ -437,7 +449,7 @@ module tb_engine_bench
     check(done_seen == 1, $sformatf("%s: no ev_done, engine idle for %0d cycles", name, QUIET_LIMIT
           ));
     if (done_seen == 0) begin
-      $display("engine %0d %s: stopped, the engine did not finish", ENGINE, name);
+      $display("%s %s: stopped, the engine did not finish", who, name);
       done = 1'b1;
       forever @(posedge clk);
     end
@@ -532,12 +544,17 @@ module tb_engine_bench
   endfunction
 
   // A whole event against the model
-  task automatic full_event(input string name, input int seeds, input int layer_hits);
+  // A rate event reseeds the stimulus, so that the benches of one engine
+  // with different numbers of ways see the same event
+  task automatic full_event(input string name, input int seeds, input int layer_hits,
+                            input bit rate = 1'b0, input int rate_seed = 0);
     event_model_t m;
     lst_mark_t mark;
     int n;
     int out_count[HITS];
+    if (rate) process::self().srandom(rate_seed);
     random_tab();
+    if (rate) tab_shadow.rz.tol = '1;
     load_event(seeds, layer_hits);
     model_event(m);
     start_event(1'b0, 1'b0, 1'b1);
@@ -565,9 +582,15 @@ module tb_engine_bench
           "%s: %0d minimum-hit drops, expected %0d", name, minhit_seen, m.drops));
     check_loop(name, seeds, mark);
     $display(
-        "engine %0d %s: %0d seeds, %0d candidates, %0d no-road, %0d halts, %0d drops, loop %0d cycles, %0d cycles in all",
-        ENGINE, name, seeds, n, m.noroad, m.halts, m.drops, mark.loop_cycles[ENGINE],
+        "%s %s: %0d seeds, %0d candidates, %0d no-road, %0d halts, %0d drops, %0d projected, loop %0d cycles, %0d cycles in all",
+        who, name, seeds, n, m.noroad, m.halts, m.drops, proj_items, mark.loop_cycles[ENGINE],
         end_cycle - first_read);
+    if (rate) begin
+      sum_seeds += seeds;
+      sum_loop += int'(mark.loop_cycles[ENGINE]);
+      sum_items += proj_items;
+      sum_cycles += end_cycle - first_read;
+    end
   endtask
 
   // Cut after the given number of cycles. Each seed hit's candidates out
@@ -627,8 +650,8 @@ module tb_engine_bench
           least
           ));
     $display(
-        "engine %0d %s: cut after %0d cycles, prefix %0d of %0d (at least %0d), %0d of %0d candidates",
-        ENGINE, name, after, prefix, seeds, least, n, m.cands);
+        "%s %s: cut after %0d cycles, prefix %0d of %0d (at least %0d), %0d of %0d candidates",
+        who, name, after, prefix, seeds, least, n, m.cands);
   endtask
 
   // Leading seed hits seen to be complete in the cycle of the cut, or
@@ -686,7 +709,7 @@ module tb_engine_bench
     check(mark.flags.cut, $sformatf("%s: cut flag missing", name));
     check(mark.prefix[ENGINE] <= mark.seeds[ENGINE], $sformatf(
           "%s: prefix %0d over %0d seeds", name, mark.prefix[ENGINE], mark.seeds[ENGINE]));
-    $display("engine %0d %s: prefix %0d, %0d seeds read", ENGINE, name, mark.prefix[ENGINE],
+    $display("%s %s: prefix %0d, %0d seeds read", who, name, mark.prefix[ENGINE],
              mark.seeds[ENGINE]);
   endtask
 
@@ -706,6 +729,11 @@ module tb_engine_bench
   endtask
 
   initial begin
+    who = $sformatf("engine %0d, %0d ways", ENGINE, WAYS);
+    sum_seeds = 0;
+    sum_loop = 0;
+    sum_items = 0;
+    sum_cycles = 0;
     rst_n = 1'b0;
     tab_shadow = '0;
     tab_shadow_version = '0;
@@ -761,15 +789,22 @@ module tb_engine_bench
     latency_max = 3;
     full_event("full_speed", 48, 48);
     for (int i = 0; i < 4; i++) full_event($sformatf("random_%0d", i), random_int(1, 128), 80);
+    // Every triplet passes the R-z filter, which loads projection most
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 0;
+    for (int i = 0; i < 4; i++) begin
+      full_event($sformatf("rate_%0d", i), 64, 48, 1'b1, 1000 * run_seed + i);
+    end
 
     // Lanes finishing out of seed order must have been seen
     check(LANES == 1 || reordered > 0, "no candidate left out of seed order");
     for (int r = 0; r < READERS; r++) begin
-      $display("engine %0d reader %0d: %0d requests, %0d hits", ENGINE, r, store_requests[r],
+      $display("%s reader %0d: %0d requests, %0d hits", who, r, store_requests[r],
                store_served[r]);
       check(store_requests[r] > 0, $sformatf("reader %0d was never used", r));
     end
-    $display("engine %0d: %0d candidates out after one of a later seed hit", ENGINE, reordered);
+    $display("%s: %0d candidates out after one of a later seed hit", who, reordered);
+    $display("%s rate: %0d seed hits in %0d loop cycles, %0d items projected in %0d event cycles",
+             who, sum_seeds, sum_loop, sum_items, sum_cycles);
     done = 1'b1;
   end
 
