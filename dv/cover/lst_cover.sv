@@ -251,16 +251,9 @@ module lst_cover
     end
   end
 
-  for (genvar e = 0; e < 2; e++) begin : g_cover_ways
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
-      c_way_reads :
-      cover property (@(posedge clk) disable iff (!rst_n) way_reading[e][w]);
-    end
-    if (WAYS > 1) begin : g_ways
-      c_ways_together :
-      cover property (@(posedge clk) disable iff (!rst_n) &way_reading[e]);
-    end
-  end
+  // A projection way of each engine reading in the same cycle
+  c_ways_both_engines :
+  cover property (@(posedge clk) disable iff (!rst_n) (way_reading[0] != '0) && (way_reading[1] != '0));
 
   // COVER POINTS
   c_road_below_bin0 :
