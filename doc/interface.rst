@@ -373,21 +373,33 @@ within a bin. Each layer's processing buffer is split into two banks by bin
 parity, so the two bins of a read are in different banks.
 
 The readers of a layer are the N expand lanes of the engine that uses it as
-a bitmap layer (readers 0 to N-1) and the projection of the other engine
-(reader N). Layers 1, 2, 4 and 5 therefore have N + 1 readers, and layers 3
-and 6 have the other engine's projection only.
+a bitmap layer (readers 0 to N-1) and the P projection ways of the other
+engine (readers N to N+P-1). Layers 1, 2, 4 and 5 therefore have N + P
+readers, and layers 3 and 6 have the other engine's P ways only.
 
-* Each bank has one lookup port for the head and count of its bins, so a
-  bank starts at most one chain per cycle. A read starts in a cycle in which
-  it gets the port of every bank it names. The first port user is picked
-  round-robin among the readers with a read ready to start, and then the
-  lowest-numbered other reader whose read needs only the port left takes
-  that port.
-* Each bank returns one hit per cycle, round-robin between the readers that
-  have a chain in progress and room for the hit. A reader that cannot take
-  a hit loses its turn and never holds the bank.
-* A reader that keeps asking waits at most N cycles for a lookup port and at
-  most N cycles for each bank.
+Each bank of a layer has C read copies, with C per layer given in
+``CONFIG_COPIES``. The fill writes every hit, its next pointer and its head
+and count-1 row into all copies of its bank in the same cycle, so the copies
+always hold the same buffer. Each reader uses one copy: lane i uses copy
+i mod C, and projection way w uses copy C - 1 - (w mod C). What a reader
+sees does not depend on C: its hits and their order are as above, and only
+the cycles in which they arrive change. A copy holds, per buffer and parity
+bank, one 128 x 64 one-port SRAM for hits and next pointers and one 128 x 64
+register file for head and count-1. That is eight macros per copy, so a
+layer's store has 8C macros besides the seed list of layers 3 and 6.
+
+* Each bank copy has one lookup port for the head and count of its bins, so
+  it starts at most one chain per cycle. A read starts in a cycle in which
+  it gets the port of every bank it names on its copy. The first port user
+  is picked round-robin among the copy's readers with a read ready to start,
+  and then the lowest-numbered other reader of the copy whose read needs
+  only the port left takes that port.
+* Each bank copy returns one hit per cycle, round-robin between the copy's
+  readers that have a chain in progress and room for the hit. A reader that
+  cannot take a hit loses its turn and never holds the bank.
+* A reader that keeps asking waits at most R - 1 cycles for a lookup port
+  and at most R - 1 cycles for each bank, with R the number of readers on
+  its copy.
 * A cut discards every read in flight on the buffer.
 
 Which reader is served first never changes the tracks of an event that is
@@ -914,9 +926,9 @@ order of the Fit section.
 Meeting requests
 ----------------
 
-* Several readers of one layer (the lanes of one engine and the other
-  engine's projection) ask for one bank in one cycle. The bank starts one
-  chain and returns one hit per cycle, in the order given under Store
+* Several readers of one bank copy (lanes of one engine and ways of the
+  other engine's projection) ask for it in one cycle. The bank copy starts
+  one chain and returns one hit per cycle, in the order given under Store
   reads. The order is free and does not change the tracks of a complete
   event.
 * A seed hit with roads finds several lanes free: it goes to the

@@ -1,9 +1,9 @@
-// Layout top of lst_store at the reduced layout size, with the seed list and N + 1 readers.
+// Layout top of lst_store at the reduced layout size, with the seed list and the minimal build's layer 1 readers.
 module lst_store_layout
   import lst_pkg::*;
 #(
     localparam lst_cfg_t    CFG     = CFG_LAYOUT,
-    localparam int unsigned READERS = CFG.lanes + 1
+    localparam int unsigned READERS = CFG_MINIMAL.lanes + CFG_MINIMAL.proj_ways
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,12 +31,17 @@ module lst_store_layout
     output lst_hit_t seed_rd_hit
 );
 
-  // With the seed list and N + 1 readers this store covers every store of
-  // the top level
+  localparam int unsigned LANE_READERS = CFG_MINIMAL.lanes;
+  localparam int unsigned COPIES = 32'(CFG_MINIMAL.read_copies[0]);
+
+  // Layer 1 of the minimal build has the most readers of any shipped store,
+  // four lanes and two projection ways on two copies, and a seed list
   lst_store #(
-      .CFG      (CFG),
-      .SEED_LIST(1'b1),
-      .READERS  (READERS)
+      .CFG         (CFG),
+      .SEED_LIST   (1'b1),
+      .READERS     (READERS),
+      .COPIES      (COPIES),
+      .LANE_READERS(LANE_READERS)
   ) u_store (
       .clk         (clk),
       .rst_n       (rst_n),

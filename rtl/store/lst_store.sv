@@ -2,11 +2,13 @@
 module lst_store
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t    CFG       = CFG_DEFAULT,
-    parameter bit          SEED_LIST = 1'b0,
-    parameter int unsigned READERS   = 2,            // bin readers
-    parameter type         req_t     = lst_rdreq_t,
-    parameter type         rsp_t     = lst_rdrsp_t
+    parameter lst_cfg_t    CFG          = CFG_DEFAULT,
+    parameter bit          SEED_LIST    = 1'b0,
+    parameter int unsigned READERS      = 2,            // bin readers
+    parameter int unsigned COPIES       = 1,            // read copies of every bank
+    parameter int unsigned LANE_READERS = 0,            // leading readers that are expand lanes
+    parameter type         req_t        = lst_rdreq_t,
+    parameter type         rsp_t        = lst_rdrsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,6 +91,28 @@ module lst_store
     return entry;
   endfunction
 
+  // READER PLACEMENT
+  function automatic int unsigned copy_size(input int unsigned copy);
+    int unsigned size = 0;
+    for (int unsigned r = 0; r < READERS; r++) begin
+      if (reader_copy(COPIES, LANE_READERS, r) == copy) size++;
+    end
+    return size;
+  endfunction
+
+  // reader in the given place among the readers of a copy
+  function automatic int unsigned copy_member(input int unsigned copy, input int unsigned place);
+    int unsigned member = 0;
+    int unsigned seen = 0;
+    for (int unsigned r = 0; r < READERS; r++) begin
+      if (reader_copy(COPIES, LANE_READERS, r) == copy) begin
+        if (seen == place) member = r;
+        seen++;
+      end
+    end
+    return member;
+  endfunction
+
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
     hit_id_t            next;
@@ -143,25 +167,25 @@ module lst_store
   // A fill reads its bin's table row in its own cycle and writes the row and
   // the hit word in the next. A row written in the cycle of the read is taken
   // from the last write instead, because the RAM still returns the old row.
-  logic                  stage_valid_q;
-  lst_fill_t             stage_q;
-  logic                  stage_first_q;
-  bin_index_t            stage_bin;
-  logic                  stage_bank;
-  row_t                  stage_row;
-  tab_addr_t             stage_addr;
-  logic                  write_valid_q;
-  logic                  write_buf_q;
-  logic                  write_bank_q;
-  tab_addr_t             write_addr_q;
-  tab_word_t             write_row_q;
-  logic                  stage_forward;
-  tab_word_t             stage_old_row;
-  entry_t                stage_old;
-  entry_t                stage_new;
-  tab_word_t             stage_row_data;
-  word_t                 stage_word;
-  tab_word_t  [1:0][1:0] tab_rdata;  // per buffer and bank
+  logic                              stage_valid_q;
+  lst_fill_t                         stage_q;
+  logic                              stage_first_q;
+  bin_index_t                        stage_bin;
+  logic                              stage_bank;
+  row_t                              stage_row;
+  tab_addr_t                         stage_addr;
+  logic                              write_valid_q;
+  logic                              write_buf_q;
+  logic                              write_bank_q;
+  tab_addr_t                         write_addr_q;
+  tab_word_t                         write_row_q;
+  logic                              stage_forward;
+  tab_word_t                         stage_old_row;
+  entry_t                            stage_old;
+  entry_t                            stage_new;
+  tab_word_t                         stage_row_data;
+  word_t                             stage_word;
+  tab_word_t  [COPIES-1:0][1:0][1:0] tab_rdata;  // per copy, buffer and bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +216,7 @@ module lst_store
   assign stage_addr = tab_addr(stage_row);
   assign stage_forward = write_valid_q && (write_buf_q == stage_q.buf_sel)
                       && (write_bank_q == stage_bank) && (write_addr_q == stage_addr);
-  assign stage_old_row = stage_forward ? write_row_q : tab_rdata[stage_q.buf_sel][stage_bank];
+  assign stage_old_row = stage_forward ? write_row_q : tab_rdata[0][stage_q.buf_sel][stage_bank];
   assign stage_old = tab_entry(stage_old_row, tab_slot(stage_row));
   assign stage_new.head = index_t'(stage_q.id);
   assign stage_new.remain = stage_first_q ? '0 : stage_old.remain + 1'b1;
@@ -213,215 +237,252 @@ module lst_store
     stage_word.hit.z   = stage_q.z;
   end
 
-  // READ SIDE SIGNALS
-  logic [1:0] read_en;  // per bank
-  index_t [1:0] read_addr;
-  logic [1:0] read_last;
-  logic [1:0][READERS-1:0] read_grant_q;  // whose word is on the RAM output
-  logic [1:0] read_last_q;
-  logic [1:0] read_buf_q;
-  word_t [1:0] read_word;
-  word_t [1:0][1:0] bank_rdata;  // per buffer and bank
-  lst_hit_t [1:0] read_hit;
-  hit_id_t [1:0] read_next;
+  // READ COPIES
+  // Each copy holds the four hit banks and tables of the store, written by
+  // the fill stage, and serves its own readers.
+  logic     [READERS-1:0][1:0] lookup_need;
+  logic     [READERS-1:0]      lookup_grant;
+  row_t     [READERS-1:0][1:0] lookup_row;
+  index_t   [READERS-1:0][1:0] lookup_head;
+  index_t   [READERS-1:0][1:0] lookup_remain;
+  logic     [READERS-1:0][1:0] reader_req;
+  logic     [READERS-1:0][1:0] reader_grant;
+  index_t   [READERS-1:0][1:0] reader_addr;
+  logic     [READERS-1:0][1:0] reader_last;
+  logic     [READERS-1:0][1:0] fresh;
+  lst_hit_t [READERS-1:0][1:0] reader_hit;
+  hit_id_t  [READERS-1:0][1:0] reader_next;
+  logic     [READERS-1:0][1:0] reader_end;
 
-  logic [1:0][READERS-1:0] bank_req;
-  logic [1:0][READERS-1:0] bank_grant;
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    localparam int unsigned SIZE = copy_size(c);
 
-  logic [READERS-1:0][1:0] lookup_need;
-  logic [READERS-1:0] lookup_grant;
-  row_t [READERS-1:0][1:0] lookup_row;
-  row_t [1:0] lookup_at;  // row of each bank's lookup port
-  index_t [1:0] lookup_head;
-  index_t [1:0] lookup_remain;
-  logic [1:0] lookup_used;  // per bank
-  logic [1:0] lookup_buf_q;
-  slot_t [1:0] lookup_slot_q;
-  logic [READERS-1:0][1:0] reader_req;
-  logic [READERS-1:0][1:0] reader_grant;
-  index_t [READERS-1:0][1:0] reader_addr;
-  logic [READERS-1:0][1:0] reader_last;
-  logic [READERS-1:0][1:0] fresh;
-
-  // HIT BANKS AND TABLES
-  // The fill writes one buffer while the readers use the other, so each
-  // one-port RAM and each table read port has a single role at a time.
-  for (genvar b = 0; b < 2; b++) begin : g_buf
-    for (genvar p = 0; p < 2; p++) begin : g_bank
-      logic      ram_write;
-      logic      ram_read;
-      index_t    ram_addr;
-      logic      tab_fill_read;
-      logic      tab_lookup_read;
-      tab_addr_t tab_read_addr;
-      logic      tab_write;
-
-      assign ram_write = stage_valid_q && (stage_q.buf_sel == 1'(b)) && (stage_bank == 1'(p));
-      assign ram_read  = read_en[p] && (proc_buf == 1'(b));
-      assign ram_addr  = ram_write ? index_t'(stage_q.id) : read_addr[p];
-
-      lst_ram_sp #(
-          .WIDTH(WORD_W),
-          .DEPTH(HITS)
-      ) u_ram (
-          .clk  (clk),
-          .en   (ram_write || ram_read),
-          .we   (ram_write),
-          .addr (ram_addr),
-          .wdata(stage_word),
-          .rdata(bank_rdata[b][p])
-      );
-
-      assign tab_fill_read = fill_now[b] && (fill_bank == 1'(p));
-      assign tab_lookup_read = lookup_used[p] && (proc_buf == 1'(b));
-      assign tab_read_addr = tab_fill_read ? tab_addr(fill_row) : tab_addr(lookup_at[p]);
-      assign tab_write = ram_write;
-
-      lst_ram_1r1w #(
-          .WIDTH(TAB_W),
-          .DEPTH(TAB_ROWS)
-      ) u_table (
-          .clk  (clk),
-          .re   (tab_fill_read || tab_lookup_read),
-          .raddr(tab_read_addr),
-          .rdata(tab_rdata[b][p]),
-          .we   (tab_write),
-          .waddr(stage_addr),
-          .wdata(stage_row_data)
-      );
+    if (SIZE == 0) begin : g_no_readers
+      $error("lst_store: read copy %0d has no reader", c);
     end
-  end
 
-  // LOOKUP PORTS
-  // Each bank's head and count-1 table of the processing buffer has one
-  // lookup port, so a bank starts at most one chain per cycle, which keeps
-  // up with its one hit per cycle. A round-robin first pick takes the ports
-  // its request needs, and the lowest-numbered other reader whose request
-  // needs only the port left takes that one.
-  logic [READERS-1:0] lookup_want;
-  logic [READERS-1:0] first_grant;
-  logic [READERS-1:0] second_grant;
-  logic [1:0] first_need;
+    logic     [     1:0]           read_en;  // per bank
+    index_t   [     1:0]           read_addr;
+    logic     [     1:0]           read_last;
+    logic     [     1:0][SIZE-1:0] read_grant_q;  // whose word is on the RAM output
+    logic     [     1:0]           read_last_q;
+    logic     [     1:0]           read_buf_q;
+    word_t    [     1:0]           read_word;
+    word_t    [     1:0][     1:0] bank_rdata;  // per buffer and bank
+    lst_hit_t [     1:0]           read_hit;
+    hit_id_t  [     1:0]           read_next;
+    logic     [     1:0][SIZE-1:0] bank_req;
+    logic     [     1:0][SIZE-1:0] bank_grant;
 
-  for (genvar r = 0; r < READERS; r++) begin : g_want
-    assign lookup_want[r] = lookup_need[r] != '0;
-  end
+    logic     [SIZE-1:0][     1:0] copy_need;
+    logic     [SIZE-1:0]           copy_grant;
+    row_t     [SIZE-1:0][     1:0] copy_row;
+    row_t     [     1:0]           lookup_at;  // row of each bank's lookup port
+    index_t   [     1:0]           copy_head;
+    index_t   [     1:0]           copy_remain;
+    logic     [     1:0]           lookup_used;  // per bank
+    logic     [     1:0]           lookup_buf_q;
+    slot_t    [     1:0]           lookup_slot_q;
+    index_t   [SIZE-1:0][     1:0] copy_addr;
+    logic     [SIZE-1:0][     1:0] copy_last;
 
-  if (READERS > 1) begin : g_lookup_arb
-    lst_rr_arb #(
-        .N(READERS)
-    ) u_arb (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .req  (lookup_want),
-        .take (1'b1),
-        .grant(first_grant)
-    );
-  end else begin : g_lookup_single
-    assign first_grant = lookup_want;
-  end
+    // Readers of this copy
+    for (genvar s = 0; s < SIZE; s++) begin : g_member
+      localparam int unsigned R = copy_member(c, s);
 
-  always_comb begin
-    logic [1:0] taken;
-    first_need = '0;
-    for (int r = 0; r < int'(READERS); r++) begin
-      first_need = first_need | ({2{first_grant[r]}} & lookup_need[r]);
-    end
-    taken = first_need;
-    second_grant = '0;
-    for (int r = 0; r < int'(READERS); r++) begin
-      if (lookup_want[r] && !first_grant[r] && ((lookup_need[r] & taken) == '0)) begin
-        second_grant[r] = 1'b1;
-        taken = taken | lookup_need[r];
-      end
-    end
-  end
+      assign copy_need[s]     = lookup_need[R];
+      assign copy_row[s]      = lookup_row[R];
+      assign copy_addr[s]     = reader_addr[R];
+      assign copy_last[s]     = reader_last[R];
+      assign lookup_grant[R]  = copy_grant[s];
+      assign lookup_head[R]   = copy_head;
+      assign lookup_remain[R] = copy_remain;
+      assign reader_hit[R]    = read_hit;
+      assign reader_next[R]   = read_next;
+      assign reader_end[R]    = read_last_q;
 
-  assign lookup_grant = first_grant | second_grant;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      lookup_at[p] = '0;
-      for (int r = 0; r < int'(READERS); r++) begin
-        lookup_at[p] = lookup_at[p]
-                     | ({(BW - 1) {lookup_grant[r] && lookup_need[r][p]}} & lookup_row[r][p]);
-      end
-    end
-  end
-
-  // The looked-up entry is on the table output in the next cycle, where the
-  // reader that won the port queues it as a chain.
-  for (genvar p = 0; p < 2; p++) begin : g_lookup
-    entry_t lookup_entry;
-
-    always_comb begin
-      lookup_used[p] = 1'b0;
-      for (int r = 0; r < int'(READERS); r++) begin
-        lookup_used[p] = lookup_used[p] | (lookup_grant[r] && lookup_need[r][p]);
+      for (genvar p = 0; p < 2; p++) begin : g_bank
+        assign bank_req[p][s]     = reader_req[R][p];
+        assign reader_grant[R][p] = bank_grant[p][s];
+        assign fresh[R][p]        = read_grant_q[p][s];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (lookup_used[p]) begin
-        lookup_buf_q[p]  <= proc_buf;
-        lookup_slot_q[p] <= tab_slot(lookup_at[p]);
+    // HIT BANKS AND TABLES
+    // The fill writes one buffer while the readers use the other, so each
+    // one-port RAM and each table read port has a single role at a time.
+    // Only copy 0 reads the table row for the fill stage.
+    for (genvar b = 0; b < 2; b++) begin : g_buf
+      for (genvar p = 0; p < 2; p++) begin : g_bank
+        logic      ram_write;
+        logic      ram_read;
+        index_t    ram_addr;
+        logic      tab_fill_read;
+        logic      tab_lookup_read;
+        tab_addr_t tab_read_addr;
+        logic      tab_write;
+
+        assign ram_write = stage_valid_q && (stage_q.buf_sel == 1'(b)) && (stage_bank == 1'(p));
+        assign ram_read  = read_en[p] && (proc_buf == 1'(b));
+        assign ram_addr  = ram_write ? index_t'(stage_q.id) : read_addr[p];
+
+        lst_ram_sp #(
+            .WIDTH(WORD_W),
+            .DEPTH(HITS)
+        ) u_ram (
+            .clk  (clk),
+            .en   (ram_write || ram_read),
+            .we   (ram_write),
+            .addr (ram_addr),
+            .wdata(stage_word),
+            .rdata(bank_rdata[b][p])
+        );
+
+        assign tab_fill_read = (c == 0) && fill_now[b] && (fill_bank == 1'(p));
+        assign tab_lookup_read = lookup_used[p] && (proc_buf == 1'(b));
+        assign tab_read_addr = tab_fill_read ? tab_addr(fill_row) : tab_addr(lookup_at[p]);
+        assign tab_write = ram_write;
+
+        lst_ram_1r1w #(
+            .WIDTH(TAB_W),
+            .DEPTH(TAB_ROWS)
+        ) u_table (
+            .clk  (clk),
+            .re   (tab_fill_read || tab_lookup_read),
+            .raddr(tab_read_addr),
+            .rdata(tab_rdata[c][b][p]),
+            .we   (tab_write),
+            .waddr(stage_addr),
+            .wdata(stage_row_data)
+        );
       end
     end
 
-    assign lookup_entry     = tab_entry(tab_rdata[lookup_buf_q[p]][p], lookup_slot_q[p]);
-    assign lookup_head[p]   = lookup_entry.head;
-    assign lookup_remain[p] = lookup_entry.remain;
-  end
+    // LOOKUP PORTS
+    // Each bank's head and count-1 table of the processing buffer has one
+    // lookup port, so a bank starts at most one chain per cycle, which keeps
+    // up with its one hit per cycle. A round-robin first pick takes the ports
+    // its request needs, and the lowest-numbered other reader whose request
+    // needs only the port left takes that one.
+    logic [SIZE-1:0] lookup_want;
+    logic [SIZE-1:0] first_grant;
+    logic [SIZE-1:0] second_grant;
+    logic [     1:0] first_need;
 
-  // BANK ARBITRATION AND CHAIN READS
-  // The next pointer goes from the RAM output through the buffer, pointer
-  // and grant muxes straight back to the RAM address, so a bank follows a
-  // chain at one hit per cycle. The grant depends on flops only.
-  for (genvar p = 0; p < 2; p++) begin : g_port
-    for (genvar r = 0; r < READERS; r++) begin : g_req
-      assign bank_req[p][r]     = reader_req[r][p];
-      assign reader_grant[r][p] = bank_grant[p][r];
-      assign fresh[r][p]        = read_grant_q[p][r];
+    for (genvar s = 0; s < SIZE; s++) begin : g_want
+      assign lookup_want[s] = copy_need[s] != '0;
     end
 
-    if (READERS > 1) begin : g_arb
+    if (SIZE > 1) begin : g_lookup_arb
       lst_rr_arb #(
-          .N(READERS)
+          .N(SIZE)
       ) u_arb (
           .clk  (clk),
           .rst_n(rst_n),
-          .req  (bank_req[p]),
+          .req  (lookup_want),
           .take (1'b1),
-          .grant(bank_grant[p])
+          .grant(first_grant)
       );
-    end else begin : g_single
-      assign bank_grant[p] = bank_req[p];
+    end else begin : g_lookup_single
+      assign first_grant = lookup_want;
     end
 
     always_comb begin
-      read_addr[p] = '0;
-      read_last[p] = 1'b0;
-      for (int r = 0; r < int'(READERS); r++) begin
-        read_addr[p] = read_addr[p] | ({IW{bank_grant[p][r]}} & reader_addr[r][p]);
-        read_last[p] = read_last[p] | (bank_grant[p][r] & reader_last[r][p]);
+      logic [1:0] taken;
+      first_need = '0;
+      for (int s = 0; s < int'(SIZE); s++) begin
+        first_need = first_need | ({2{first_grant[s]}} & copy_need[s]);
+      end
+      taken = first_need;
+      second_grant = '0;
+      for (int s = 0; s < int'(SIZE); s++) begin
+        if (lookup_want[s] && !first_grant[s] && ((copy_need[s] & taken) == '0)) begin
+          second_grant[s] = 1'b1;
+          taken = taken | copy_need[s];
+        end
       end
     end
 
-    assign read_en[p]   = |bank_grant[p];
-    assign read_word[p] = read_buf_q[p] ? bank_rdata[1][p] : bank_rdata[0][p];
-    assign read_hit[p]  = read_word[p].hit;
-    assign read_next[p] = read_word[p].next;
+    assign copy_grant = first_grant | second_grant;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_grant_q[p] <= '0;
-        read_last_q[p]  <= 1'b0;
-        read_buf_q[p]   <= 1'b0;
-      end else begin
-        read_grant_q[p] <= rd_flush ? '0 : bank_grant[p];
-        if (read_en[p]) begin
-          read_last_q[p] <= read_last[p];
-          read_buf_q[p]  <= proc_buf;
+    always_comb begin
+      for (int p = 0; p < 2; p++) begin
+        lookup_at[p] = '0;
+        for (int s = 0; s < int'(SIZE); s++) begin
+          lookup_at[p] = lookup_at[p]
+                       | ({(BW - 1) {copy_grant[s] && copy_need[s][p]}} & copy_row[s][p]);
+        end
+      end
+    end
+
+    // The looked-up entry is on the table output in the next cycle, where the
+    // reader that won the port queues it as a chain.
+    for (genvar p = 0; p < 2; p++) begin : g_lookup
+      entry_t lookup_entry;
+
+      always_comb begin
+        lookup_used[p] = 1'b0;
+        for (int s = 0; s < int'(SIZE); s++) begin
+          lookup_used[p] = lookup_used[p] | (copy_grant[s] && copy_need[s][p]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (lookup_used[p]) begin
+          lookup_buf_q[p]  <= proc_buf;
+          lookup_slot_q[p] <= tab_slot(lookup_at[p]);
+        end
+      end
+
+      assign lookup_entry   = tab_entry(tab_rdata[c][lookup_buf_q[p]][p], lookup_slot_q[p]);
+      assign copy_head[p]   = lookup_entry.head;
+      assign copy_remain[p] = lookup_entry.remain;
+    end
+
+    // BANK ARBITRATION AND CHAIN READS
+    // The next pointer goes from the RAM output through the buffer, pointer
+    // and grant muxes straight back to the RAM address, so a bank follows a
+    // chain at one hit per cycle. The grant depends on flops only.
+    for (genvar p = 0; p < 2; p++) begin : g_port
+      if (SIZE > 1) begin : g_arb
+        lst_rr_arb #(
+            .N(SIZE)
+        ) u_arb (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .req  (bank_req[p]),
+            .take (1'b1),
+            .grant(bank_grant[p])
+        );
+      end else begin : g_single
+        assign bank_grant[p] = bank_req[p];
+      end
+
+      always_comb begin
+        read_addr[p] = '0;
+        read_last[p] = 1'b0;
+        for (int s = 0; s < int'(SIZE); s++) begin
+          read_addr[p] = read_addr[p] | ({IW{bank_grant[p][s]}} & copy_addr[s][p]);
+          read_last[p] = read_last[p] | (bank_grant[p][s] & copy_last[s][p]);
+        end
+      end
+
+      assign read_en[p]   = |bank_grant[p];
+      assign read_word[p] = read_buf_q[p] ? bank_rdata[1][p] : bank_rdata[0][p];
+      assign read_hit[p]  = read_word[p].hit;
+      assign read_next[p] = read_word[p].next;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_grant_q[p] <= '0;
+          read_last_q[p]  <= 1'b0;
+          read_buf_q[p]   <= 1'b0;
+        end else begin
+          read_grant_q[p] <= rd_flush ? '0 : bank_grant[p];
+          if (read_en[p]) begin
+            read_last_q[p] <= read_last[p];
+            read_buf_q[p]  <= proc_buf;
+          end
         end
       end
     end
@@ -446,16 +507,16 @@ module lst_store
         .lookup_need  (lookup_need[r]),
         .lookup_grant (lookup_grant[r]),
         .lookup_row   (lookup_row[r]),
-        .lookup_head  (lookup_head),
-        .lookup_remain(lookup_remain),
+        .lookup_head  (lookup_head[r]),
+        .lookup_remain(lookup_remain[r]),
         .bank_req     (reader_req[r]),
         .grant        (reader_grant[r]),
         .read_addr    (reader_addr[r]),
         .read_last    (reader_last[r]),
         .fresh        (fresh[r]),
-        .read_hit     (read_hit),
-        .read_next    (read_next),
-        .read_end     (read_last_q)
+        .read_hit     (reader_hit[r]),
+        .read_next    (reader_next[r]),
+        .read_end     (reader_end[r])
     );
   end
 
@@ -560,21 +621,26 @@ module lst_store
     // verilog_format: on
 
     // A reader that keeps asking gets its lookup and each bank within one
-    // turn of every other reader
+    // turn of every other reader of its copy
+    localparam int unsigned SHARE = copy_size(reader_copy(COPIES, LANE_READERS, r));
+
+    logic       lookup_want;
     logic [7:0] lookup_wait_q;
+
+    assign lookup_want = lookup_need[r] != '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lookup_wait_q <= '0;
       end else begin
-        lookup_wait_q <= (lookup_want[r] && !lookup_grant[r]) ? lookup_wait_q + 1'b1 : '0;
+        lookup_wait_q <= (lookup_want && !lookup_grant[r]) ? lookup_wait_q + 1'b1 : '0;
       end
     end
 
     a_lookup_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_want[r] |-> (lookup_wait_q < 8'(READERS))
-        && ((lookup_wait_q != 8'(READERS - 1)) || lookup_grant[r]));
+      lookup_want |-> (lookup_wait_q < 8'(SHARE))
+        && ((lookup_wait_q != 8'(SHARE - 1)) || lookup_grant[r]));
 
     for (genvar p = 0; p < 2; p++) begin : g_bank
       logic [7:0] wait_q;
@@ -583,32 +649,77 @@ module lst_store
         if (!rst_n) begin
           wait_q <= '0;
         end else begin
-          wait_q <= (bank_req[p][r] && !bank_grant[p][r]) ? wait_q + 1'b1 : '0;
+          wait_q <= (reader_req[r][p] && !reader_grant[r][p]) ? wait_q + 1'b1 : '0;
         end
       end
 
       a_turn_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-        bank_req[p][r] |-> (wait_q < 8'(READERS)) && ((wait_q != 8'(READERS - 1)) || bank_grant[p][r]));
+        reader_req[r][p] |-> (wait_q < 8'(SHARE))
+          && ((wait_q != 8'(SHARE - 1)) || reader_grant[r][p]));
     end
   end
 
   // verilog_format: off
-  for (genvar p = 0; p < 2; p++) begin : g_check_bank
-    logic [READERS-1:0] port_users;
+  for (genvar c = 0; c < COPIES; c++) begin : g_check_copy
+    for (genvar p = 0; p < 2; p++) begin : g_bank
+      logic [copy_size(c)-1:0] port_users;
 
-    for (genvar r = 0; r < READERS; r++) begin : g_user
-      assign port_users[r] = lookup_grant[r] && lookup_need[r][p];
+      for (genvar s = 0; s < copy_size(c); s++) begin : g_user
+        assign port_users[s] = g_copy[c].copy_grant[s] && g_copy[c].copy_need[s][p];
+      end
+
+      a_one_lookup : assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(port_users));
+      a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(g_copy[c].bank_grant[p]));
+      a_read_not_filled : assert property (@(posedge clk) disable iff (!rst_n)
+        g_copy[c].read_en[p] && stage_valid_q |-> stage_q.buf_sel != proc_buf);
+      a_lookup_not_filled : assert property (@(posedge clk) disable iff (!rst_n)
+        g_copy[c].lookup_used[p] && fill_valid |-> fill.buf_sel != proc_buf);
     end
 
-    a_one_lookup : assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(port_users));
-    a_one_grant : assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(bank_grant[p]));
-    a_read_not_filled : assert property (@(posedge clk) disable iff (!rst_n)
-      read_en[p] && stage_valid_q |-> stage_q.buf_sel != proc_buf);
-    a_lookup_not_filled : assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_used[p] && fill_valid |-> fill.buf_sel != proc_buf);
+    // Every copy takes the fill stage's writes in the same cycle as copy 0,
+    // and two copies that read one address return one word
+    for (genvar b = 0; b < 2; b++) begin : g_buf
+      for (genvar p = 0; p < 2; p++) begin : g_bank
+        logic same_word;
+        logic same_row;
+        logic same_word_q;
+        logic same_row_q;
+
+        assign same_word = g_copy[c].g_buf[b].g_bank[p].ram_read
+            && g_copy[0].g_buf[b].g_bank[p].ram_read && !g_copy[0].g_buf[b].g_bank[p].ram_write
+            && (g_copy[c].g_buf[b].g_bank[p].ram_addr == g_copy[0].g_buf[b].g_bank[p].ram_addr);
+        assign same_row = g_copy[c].g_buf[b].g_bank[p].tab_lookup_read
+            && (g_copy[0].g_buf[b].g_bank[p].tab_lookup_read
+                || g_copy[0].g_buf[b].g_bank[p].tab_fill_read)
+            && (g_copy[c].g_buf[b].g_bank[p].tab_read_addr
+                == g_copy[0].g_buf[b].g_bank[p].tab_read_addr);
+
+        a_copy_write : assert property (@(posedge clk) disable iff (!rst_n)
+          (g_copy[c].g_buf[b].g_bank[p].ram_write == g_copy[0].g_buf[b].g_bank[p].ram_write)
+          && (g_copy[c].g_buf[b].g_bank[p].tab_write == g_copy[0].g_buf[b].g_bank[p].tab_write)
+          && (!g_copy[c].g_buf[b].g_bank[p].ram_write
+              || (g_copy[c].g_buf[b].g_bank[p].ram_addr == g_copy[0].g_buf[b].g_bank[p].ram_addr)));
+        // The read is registered here because the simulator failed the same
+        // check written with |=> in cycles after no common read
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            same_word_q <= 1'b0;
+            same_row_q  <= 1'b0;
+          end else begin
+            same_word_q <= same_word;
+            same_row_q  <= same_row;
+          end
+        end
+
+        a_copy_word : assert property (@(posedge clk) disable iff (!rst_n)
+          same_word_q |-> g_copy[c].bank_rdata[b][p] == g_copy[0].bank_rdata[b][p]);
+        a_copy_row : assert property (@(posedge clk) disable iff (!rst_n)
+          same_row_q |-> tab_rdata[c][b][p] == tab_rdata[0][b][p]);
+      end
+    end
   end
 
   a_fill_proc_excl : assert property (@(posedge clk) disable iff (!rst_n)

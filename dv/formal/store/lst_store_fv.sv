@@ -2,8 +2,10 @@
 module lst_store_fv
   import lst_pkg::*;
 #(
-    parameter int unsigned READERS = 3,
-    parameter int unsigned PART    = 0  // see PROOF PARTS
+    parameter int unsigned READERS      = 3,
+    parameter int unsigned COPIES       = 2,
+    parameter int unsigned LANE_READERS = 2,
+    parameter int unsigned PART         = 0   // see PROOF PARTS
 ) (
     input logic                     clk,
     input logic                     fill_valid,
@@ -26,21 +28,17 @@ module lst_store_fv
   localparam int unsigned DEPTH = 9;  // checker queue
   localparam int unsigned QW = $clog2(DEPTH + 1);
 
-  logic                                               init_q = 1'b1;
-  logic                                               rst_n;
-  logic       [   BINS-1:0]                           bitmap;
-  cnt_t                                               count;
-  logic       [READERS-1:0]                           rd_req_ready;
-  logic       [READERS-1:0]                           rd_rsp_valid;
-  lst_rdrsp_t [READERS-1:0]                           rd_rsp;
-  lst_hit_t                                           seed_rd_hit;
-  logic       [READERS-1:0][  QW-1:0]                 outstanding;
-
-  cnt_t       [        1:0]                           filled;
-  lst_hit_t   [        1:0][HITS-1:0]                 hits;
-  logic       [        1:0][     1:0][HITS-1:0][63:0] word_state;
-  logic       [        1:0][BINS-1:0][  IW-1:0]       head_state;
-  logic       [        1:0][BINS-1:0][  IW-1:0]       remain_state;
+  logic                               init_q = 1'b1;
+  logic                               rst_n;
+  logic       [   BINS-1:0]           bitmap;
+  cnt_t                               count;
+  logic       [READERS-1:0]           rd_req_ready;
+  logic       [READERS-1:0]           rd_rsp_valid;
+  lst_rdrsp_t [READERS-1:0]           rd_rsp;
+  lst_hit_t                           seed_rd_hit;
+  logic       [READERS-1:0][  QW-1:0] outstanding;
+  cnt_t       [        1:0]           filled;
+  lst_hit_t   [        1:0][HITS-1:0] hits;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -49,9 +47,11 @@ module lst_store_fv
   assign rst_n = !init_q;
 
   lst_store #(
-      .CFG      (CFG),
-      .SEED_LIST(1'b0),
-      .READERS  (READERS)
+      .CFG         (CFG),
+      .SEED_LIST   (1'b0),
+      .READERS     (READERS),
+      .COPIES      (COPIES),
+      .LANE_READERS(LANE_READERS)
   ) u_store (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -76,74 +76,10 @@ module lst_store_fv
   );
 
   // SHADOW AND BUFFER CONTENTS
-  lst_store_shadow #(
-      .CFG(CFG)
-  ) u_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fill_valid (fill_valid),
-      .fill       (fill),
-      .clear_valid(clear_valid),
-      .clear_buf  (clear_buf),
-      .filled     (filled),
-      .hits       (hits)
-  );
-
-  for (genvar b = 0; b < 2; b++) begin : g_buf
-    // A fill in its write stage is not in the RAMs yet
-    for (genvar k = 0; k < BINS; k++) begin : g_bin
-      logic [2*IW-1:0] entry;
-
-      assign entry = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
-                      && (u_store.stage_bin == $clog2(
-          BINS
-      )'(k))) ? u_store.stage_new : u_store.g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
-      assign head_state[b][k] = entry[2*IW-1:IW];
-      assign remain_state[b][k] = entry[IW-1:0];
-    end
-    for (genvar i = 0; i < HITS; i++) begin : g_hit
-      assign word_state[b][0][i] = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
-          && (u_store.stage_bank == 1'b0) && (u_store.stage_q.id == ID_W'(i))) ? u_store.stage_word
-          : u_store.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
-      assign word_state[b][1][i] = (u_store.stage_valid_q && (u_store.stage_q.buf_sel == 1'(b))
-          && (u_store.stage_bank == 1'b1) && (u_store.stage_q.id == ID_W'(i))) ? u_store.stage_word
-          : u_store.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
-    end
-  end
-
-  lst_store_shape_check #(
-      .CFG      (CFG),
-      .SEED_LIST(1'b0)
-  ) u_shape (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .filled      (filled),
-      .hits        (hits),
-      .bitmap_state(u_store.bitmap_q),
-      .hits_state  (u_store.hits_q),
-      .head_state  (head_state),
-      .remain_state(remain_state),
-      .word_state  (word_state),
-      .seed_state  ('0)
-  );
-
-  // WRITE STAGE
-  // A fill in its write stage is the newest hit of its buffer
-  lst_hit_t stage_hit;
-  logic     stage_ok;
-
-  assign stage_hit = '{
-          id: u_store.stage_q.id,
-          bin: u_store.stage_q.bin,
-          phi: u_store.stage_q.phi,
-          z: u_store.stage_q.z
-      };
-  assign stage_ok = !u_store.stage_valid_q
-      || ((CNT_W'(u_store.stage_q.id) + 1'b1 == filled[u_store.stage_q.buf_sel])
-          && (hits[u_store.stage_q.buf_sel][IW'(u_store.stage_q.id)] == stage_hit));
-
-  a_stage :
-  assert property (@(posedge clk) !rst_n || stage_ok);
+  // The store's contents, its write stage and the shadow are checked in the
+  // view bound into the store
+  assign filled = u_store.u_view.filled;
+  assign hits   = u_store.u_view.hits;
 
   // ORDER OF EVERY READER
   lst_store_check #(
@@ -168,6 +104,8 @@ module lst_store_fv
 
   // READER INVARIANTS
   for (genvar r = 0; r < READERS; r++) begin : g_reader
+    localparam int unsigned C = reader_copy(COPIES, LANE_READERS, r);
+
     lst_store_reader_inv #(
         .CFG  (CFG),
         .DEPTH(DEPTH)
@@ -227,7 +165,7 @@ module lst_store_fv
           u_store.g_reader[r].u_reader.g_chain[0].u_chain_fifo.count
         }),
         .lookup_wait(u_store.g_reader[r].u_reader.lookup_wait_q),
-        .lookup_buf(u_store.lookup_buf_q),
+        .lookup_buf(u_store.g_copy[C].lookup_buf_q),
         .lookup_entry({
           u_store.g_reader[r].u_reader.lookup_head[1],
           u_store.g_reader[r].u_reader.lookup_remain[1],
@@ -270,11 +208,90 @@ module lst_store_fv
         }),
         .grant(u_store.reader_grant[r]),
         .fresh(u_store.fresh[r]),
-        .read_hit(u_store.read_hit),
-        .read_next(u_store.read_next),
-        .read_end(u_store.read_last_q),
-        .read_buf(u_store.read_buf_q)
+        .read_hit(u_store.g_copy[C].read_hit),
+        .read_next(u_store.g_copy[C].read_next),
+        .read_end(u_store.g_copy[C].read_last_q),
+        .read_buf(u_store.g_copy[C].read_buf_q)
     );
+  end
+
+  // TURNS
+  // A reader that keeps asking gets a lookup port and each bank of its copy
+  // before it has waited as many cycles as the copy has readers. Its wait
+  // plus its place after the arbiter's pointer stays below that count, which
+  // makes the bound inductive.
+  function automatic int unsigned copy_place(input int unsigned reader);
+    int unsigned place = 0;
+    for (int unsigned r = 0; r < reader; r++) begin
+      if (reader_copy(COPIES, LANE_READERS, r) == reader_copy(COPIES, LANE_READERS, reader)) begin
+        place++;
+      end
+    end
+    return place;
+  endfunction
+
+  function automatic int unsigned copy_share(input int unsigned reader);
+    int unsigned share = 0;
+    for (int unsigned r = 0; r < READERS; r++) begin
+      if (reader_copy(COPIES, LANE_READERS, r) == reader_copy(COPIES, LANE_READERS, reader)) begin
+        share++;
+      end
+    end
+    return share;
+  endfunction
+
+  for (genvar r = 0; r < READERS; r++) begin : g_turn
+    localparam int unsigned C = reader_copy(COPIES, LANE_READERS, r);
+    localparam int unsigned SHARE = copy_share(r);
+    localparam int unsigned PLACE = copy_place(r);
+
+    logic [2:0]      want;  // lookup, bank 0, bank 1
+    logic [2:0]      served;
+    logic [2:0][3:0] wait_q;
+    logic [2:0][3:0] rank;
+    logic [2:0]      turn_ok;
+
+    assign want   = {u_store.reader_req[r], u_store.lookup_need[r] != '0};
+    assign served = {u_store.reader_grant[r], u_store.lookup_grant[r]};
+
+    always_ff @(posedge clk) begin
+      for (int a = 0; a < 3; a++) begin
+        wait_q[a] <= (!init_q && want[a] && !served[a]) ? wait_q[a] + 1'b1 : '0;
+      end
+    end
+
+    if (SHARE > 1) begin : g_shared
+      logic [2:0][SHARE-1:0] mask;
+      logic [2:0][      3:0] start;  // first requester in turn
+
+      assign mask = {
+        u_store.g_copy[C].g_port[1].g_arb.u_arb.priority_mask,
+        u_store.g_copy[C].g_port[0].g_arb.u_arb.priority_mask,
+        u_store.g_copy[C].g_lookup_arb.u_arb.priority_mask
+      };
+
+      for (genvar a = 0; a < 3; a++) begin : g_arb
+        always_comb begin
+          start[a] = 4'(SHARE);
+          for (int s = SHARE - 1; s >= 0; s--) begin
+            if (mask[a][s]) start[a] = 4'(s);
+          end
+        end
+
+        assign rank[a] = (4'(PLACE) >= start[a]) ? 4'(PLACE) - start[a]
+                                                  : 4'(PLACE + SHARE) - start[a];
+        assign turn_ok[a] = (start[a] < 4'(SHARE)) && (mask[a] == ({SHARE{1'b1}} << start[a]))
+            && ((wait_q[a] == '0) || (wait_q[a] + rank[a] < 4'(SHARE)))
+            && (!want[a] || served[a] || (wait_q[a] + 4'd1 < 4'(SHARE)));
+      end
+    end else begin : g_alone
+      assign rank = '0;
+      assign turn_ok = {!want[2] || served[2], !want[1] || served[1], !want[0] || served[0]}
+          & {wait_q[2] == '0, wait_q[1] == '0, wait_q[0] == '0};
+    end
+
+    p_turn :
+    assert property (@(posedge clk) init_q || (&turn_ok));
   end
 
   // ENVIRONMENT
@@ -318,7 +335,7 @@ module lst_store_fv
   logic [PARTS-1:0] part_ok;
   logic [PARTS-1:0] part_ok_q;
 
-  assign part_ok[0] = u_shadow.ok && u_shape.ok && stage_ok && proc_ok;
+  assign part_ok[0] = u_store.u_view.ok && proc_ok;
 
   for (genvar r = 0; r < READERS; r++) begin : g_part_ok
     assign part_ok[1+3*r] = u_check.reader_ok[r] && g_reader[r].u_inv.base_ok;

@@ -12,5 +12,6 @@
 ../../formal/store/lst_store_check.sv
 ../../formal/store/lst_store_reader_inv.sv
 ../../formal/store/lst_store_shape_check.sv
+../../formal/store/lst_store_view.sv
 store_bench.sv
 tb_store.sv

@@ -4,6 +4,8 @@ module store_bench
 #(
     parameter lst_cfg_t CFG = CFG_DEFAULT,
     parameter int unsigned READERS = 2,
+    parameter int unsigned COPIES = 1,
+    parameter int unsigned LANE_READERS = 0,  // readers 0 to LANE_READERS-1 are expand lanes
     parameter bit READER_INVARIANTS = 1'b0,  // the proof's reader invariants, small sizes only
     parameter string NAME = "default",
     parameter int SEED = 1
@@ -65,9 +67,11 @@ module store_bench
   always #1 clk = ~clk;
 
   lst_store #(
-      .CFG      (CFG),
-      .SEED_LIST(1'b1),
-      .READERS  (READERS)
+      .CFG         (CFG),
+      .SEED_LIST   (1'b1),
+      .READERS     (READERS),
+      .COPIES      (COPIES),
+      .LANE_READERS(LANE_READERS)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -92,22 +96,14 @@ module store_bench
   );
 
   // SHADOW AND ORDER CHECK
+  // The shadow, the write stage and the contents of every copy are checked
+  // in the view bound into the store
   cnt_t     [        1:0]              filled;
   lst_hit_t [        1:0][   HITS-1:0] shadow_hits;
   logic     [READERS-1:0][QUEUE_W-1:0] outstanding;
 
-  lst_store_shadow #(
-      .CFG(CFG)
-  ) u_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fill_valid (fill_valid),
-      .fill       (fill),
-      .clear_valid(clear_valid),
-      .clear_buf  (clear_buf),
-      .filled     (filled),
-      .hits       (shadow_hits)
-  );
+  assign filled      = u_dut.u_view.filled;
+  assign shadow_hits = u_dut.u_view.hits;
 
   lst_store_check #(
       .CFG    (CFG),
@@ -129,58 +125,13 @@ module store_bench
       .outstanding (outstanding)
   );
 
-  // BUFFER CONTENTS AND READER INVARIANTS
+  // READER INVARIANTS
   // Checked at the small sizes only, through the flop model of the RAMs,
-  // because the unrolled check of a full-size store takes minutes to build.
-  // The reader invariants run in one bench only for the same reason.
+  // and in one bench only, because the unrolled check takes minutes to build
   if (HITS * 64 <= 4096) begin : g_shape
-    localparam int unsigned IW = $clog2(HITS);
-
-    logic [1:0][HITS-1:0][    63:0]       seed_state;
-    logic [1:0][     1:0][HITS-1:0][63:0] word_state;
-    logic [1:0][BINS-1:0][  IW-1:0]       head_state;
-    logic [1:0][BINS-1:0][  IW-1:0]       remain_state;
-
-    for (genvar b = 0; b < 2; b++) begin : g_buf
-      // A fill in its write stage is not in the RAMs yet
-      for (genvar k = 0; k < BINS; k++) begin : g_bin
-        logic [2*IW-1:0] entry;
-
-        assign entry = (u_dut.stage_valid_q && (u_dut.stage_q.buf_sel == 1'(b))
-                        && (u_dut.stage_bin == $clog2(
-            BINS
-        )'(k))) ? u_dut.stage_new : u_dut.g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
-        assign head_state[b][k] = entry[2*IW-1:IW];
-        assign remain_state[b][k] = entry[IW-1:0];
-      end
-      for (genvar i = 0; i < HITS; i++) begin : g_hit
-        assign word_state[b][0][i] = (u_dut.stage_valid_q && (u_dut.stage_q.buf_sel == 1'(b))
-            && (u_dut.stage_bank == 1'b0) && (u_dut.stage_q.id == ID_W'(i))) ? u_dut.stage_word
-            : u_dut.g_buf[b].g_bank[0].u_ram.g_flops.mem[i];
-        assign word_state[b][1][i] = (u_dut.stage_valid_q && (u_dut.stage_q.buf_sel == 1'(b))
-            && (u_dut.stage_bank == 1'b1) && (u_dut.stage_q.id == ID_W'(i))) ? u_dut.stage_word
-            : u_dut.g_buf[b].g_bank[1].u_ram.g_flops.mem[i];
-        assign seed_state[b][i] = u_dut.g_seed.g_buf[b].u_ram.g_flops.mem[i];
-      end
-    end
-
-    lst_store_shape_check #(
-        .CFG      (CFG),
-        .SEED_LIST(1'b1)
-    ) u_shape (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .filled      (filled),
-        .hits        (shadow_hits),
-        .bitmap_state(u_dut.bitmap_q),
-        .hits_state  (u_dut.hits_q),
-        .head_state  (head_state),
-        .remain_state(remain_state),
-        .word_state  (word_state),
-        .seed_state  (seed_state)
-    );
-
     for (genvar r = 0; r < (READER_INVARIANTS ? READERS : 0); r++) begin : g_reader
+      localparam int unsigned C = reader_copy(COPIES, LANE_READERS, r);
+
       lst_store_reader_inv #(
           .CFG  (CFG),
           .DEPTH(QUEUE)
@@ -240,7 +191,7 @@ module store_bench
             u_dut.g_reader[r].u_reader.g_chain[0].u_chain_fifo.count
           }),
           .lookup_wait(u_dut.g_reader[r].u_reader.lookup_wait_q),
-          .lookup_buf(u_dut.lookup_buf_q),
+          .lookup_buf(u_dut.g_copy[C].lookup_buf_q),
           .lookup_entry({
             u_dut.g_reader[r].u_reader.lookup_head[1],
             u_dut.g_reader[r].u_reader.lookup_remain[1],
@@ -283,13 +234,33 @@ module store_bench
           }),
           .grant(u_dut.reader_grant[r]),
           .fresh(u_dut.fresh[r]),
-          .read_hit(u_dut.read_hit),
-          .read_next(u_dut.read_next),
-          .read_end(u_dut.read_last_q),
-          .read_buf(u_dut.read_buf_q)
+          .read_hit(u_dut.g_copy[C].read_hit),
+          .read_next(u_dut.g_copy[C].read_next),
+          .read_end(u_dut.g_copy[C].read_last_q),
+          .read_buf(u_dut.g_copy[C].read_buf_q)
       );
     end
   end
+
+  // READ COPIES
+  // Lanes alternate over the copies from copy 0, the other readers from the
+  // last copy down
+  function automatic int copy_of(input int r);
+    if (r < int'(LANE_READERS)) return r % int'(COPIES);
+    return int'(COPIES) - 1 - (r - int'(LANE_READERS)) % int'(COPIES);
+  endfunction
+
+  function automatic int copy_share(input int r);
+    int share = 0;
+    for (int i = 0; i < READERS; i++) share += int'(copy_of(i) == copy_of(r));
+    return share;
+  endfunction
+
+  // first reader of a copy
+  function automatic int copy_member(input int c);
+    for (int i = 0; i < READERS; i++) if (copy_of(i) == c) return i;
+    return 0;
+  endfunction
 
   // RANDOM NUMBERS
   int unsigned rng_state = 32'h1234_5678 ^ SEED;
@@ -373,11 +344,11 @@ module store_bench
   longint rsp_final[READERS];
   longint req_first[READERS];  // first accepted request
   longint requests_done[READERS];
-  longint bank_hits[2];  // responses by bin parity
-  // The busy window opens at the first hit, not the first request, so that
-  // the fixed request latency does not count against a short burst
-  longint window_first;  // first and last response of any reader
-  longint window_final;
+  longint bank_reads[COPIES][2];  // RAM reads by copy and bank
+  // The busy window of a copy runs from its first to its last RAM read, so
+  // that the fixed request latency does not count against a short burst
+  longint window_first[COPIES];
+  longint window_final[COPIES];
   longint checked_hits;
   longint checked_requests;
 
@@ -451,9 +422,6 @@ module store_bench
           if (rsp_hits[r] == 0) rsp_first[r] = cycle;
           rsp_final[r] = cycle;
           rsp_hits[r]++;
-          if (window_first < 0) window_first = cycle;
-          window_final = cycle;
-          bank_hits[rd_rsp[r].hit.bin[0]]++;
           if (rd_rsp[r].last) requests_done[r]++;
           checked_hits++;
           if (rd_rsp[r].last) checked_requests++;
@@ -483,6 +451,38 @@ module store_bench
         end
 
         rd_rsp_ready[r] <= chance(rsp_percent[r]);
+      end
+    end
+  end
+
+  // COPY OF EVERY READER AND BANK READS
+  // The grants of a copy's banks go to the readers placed on that copy
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy_check
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int p = 0; p < 2; p++) begin
+          int served;
+          if (u_dut.g_copy[c].read_en[p]) begin
+            if (window_first[c] < 0) window_first[c] = cycle;
+            window_final[c] = cycle;
+            bank_reads[c][p]++;
+          end
+          served = 0;
+          for (int r = 0; r < READERS; r++) begin
+            if (copy_of(r) == c) served += int'(u_dut.reader_grant[r][p]);
+          end
+          if (served != $countones(u_dut.g_copy[c].bank_grant[p])) begin
+            error($sformatf(
+                  "copy %0d bank %0d granted %0d readers, its own readers hold %0d",
+                  c,
+                  p,
+                  $countones(
+                      u_dut.g_copy[c].bank_grant[p]
+                  ),
+                  served
+                  ));
+          end
+        end
       end
     end
   end
@@ -595,10 +595,11 @@ module store_bench
   // Starts the readers as set up in read_mode, req_left and rsp_percent
   task automatic launch(input int unsigned req_pct);
     @(negedge clk);
-    window_first = -1;
-    window_final = -1;
-    bank_hits[0] = 0;
-    bank_hits[1] = 0;
+    for (int c = 0; c < COPIES; c++) begin
+      window_first[c] = -1;
+      window_final[c] = -1;
+      bank_reads[c]   = '{0, 0};
+    end
     for (int r = 0; r < READERS; r++) begin
       req_percent[r]   = req_pct;
       rsp_hits[r]      = 0;
@@ -657,14 +658,17 @@ module store_bench
     return real'(rsp_hits[r]) / real'(rsp_final[r] - rsp_first[r] + 1);
   endfunction
 
-  function automatic real busy(input int p);
-    if (window_first < 0) return 0.0;
-    return real'(bank_hits[p]) / real'(window_final - window_first + 1);
+  function automatic real busy(input int c, input int p);
+    if (window_first[c] < 0) return 0.0;
+    return real'(bank_reads[c][p]) / real'(window_final[c] - window_first[c] + 1);
   endfunction
 
   task automatic print_busy(input string what);
-    $display("%s: %s: bank busy %0.3f and %0.3f, reader 0 %0.3f hits per cycle", NAME, what, busy(0
-             ), busy(1), rate(0));
+    string figures = "";
+    for (int c = 0; c < COPIES; c++) begin
+      figures = {figures, $sformatf(" copy %0d %0.3f and %0.3f,", c, busy(c, 0), busy(c, 1))};
+    end
+    $display("%s: %s: bank busy%s reader 0 %0.3f hits per cycle", NAME, what, figures, rate(0));
   endtask
 
   task automatic begin_test(output int errors_before);
@@ -730,7 +734,7 @@ module store_bench
       read_mode[r] = READ_OFF;
       req_left[r]  = 0;
     end
-    tag = $sformatf("(%0d bins, %0d hits, %0d readers)", BINS, HITS, READERS);
+    tag = $sformatf("(%0d bins, %0d hits, %0d readers, %0d copies)", BINS, HITS, READERS, COPIES);
     $display("%s: lst_store, %s", NAME, tag);
 
     repeat (3) @(negedge clk);
@@ -814,10 +818,14 @@ module store_bench
     start_all(READ_BANK0, 60, 100, 100, 100);
     wait_readers();
     print_busy("every reader on bank 0");
-    if (busy(0) < 0.95) error("bank 0 below one hit per cycle with every reader on it");
-    if (busy(1) != 0.0) error("bank 1 returned hits to bank 0 requests");
+    for (int c = 0; c < COPIES; c++) begin
+      if (busy(c, 0) < 0.95) begin
+        error($sformatf("bank 0 of copy %0d below one hit per cycle with every reader on it", c));
+      end
+      if (busy(c, 1) != 0.0) error($sformatf("bank 1 of copy %0d served bank 0 requests", c));
+    end
     for (int r = 0; r < READERS; r++) begin
-      if (rate(r) < 0.9 / READERS) begin
+      if (rate(r) < 0.9 / copy_share(r)) begin
         error($sformatf(
               "reader %0d at %0.3f hits per cycle, below its round-robin share", r, rate(r)));
       end
@@ -959,7 +967,12 @@ module store_bench
       launch(100);
       wait_readers();
       print_busy("every reader on the same K/K-1 pairs");
-      if (busy(0) + busy(1) < 1.9) error("shared banks below one hit per cycle per bank");
+      // One reader takes at most one hit per cycle from its copy
+      for (int c = 0; c < COPIES; c++) begin
+        if (busy(c, 0) + busy(c, 1) < ((copy_share(copy_member(c)) > 1) ? 1.9 : 0.95)) begin
+          error($sformatf("shared banks of copy %0d below one hit per cycle per bank", c));
+        end
+      end
       stop_processing();
       end_test("throughput of several readers", mark);
 
