@@ -20,6 +20,7 @@ engine/lst_expand_plan.sv
 engine/lst_expand_hits.sv
 engine/lst_expand_trip.sv
 engine/lst_expand.sv
+engine/lst_expand_par.sv
 engine/lst_project.sv
 engine/lst_lane.sv
 engine/lst_engine.sv

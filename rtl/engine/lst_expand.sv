@@ -1,4 +1,4 @@
-// Bin read-back of matched roads, triplets, R-z filter and seed parameters.
+// Bin read-back of matched roads, triplets and R-z filter.
 module lst_expand
   import lst_pkg::*;
 #(
@@ -29,9 +29,9 @@ module lst_expand
     output logic [1:0] rd_rsp_ready,
     input  rsp_t [1:0] rd_rsp,
 
-    output logic      out_valid,
-    input  logic      out_ready,
-    output lst_trip_t out
+    output logic         out_valid,
+    input  logic         out_ready,
+    output lst_triplet_t out
 );
 
   localparam int unsigned IDX_W = $clog2(CFG.window_size);
@@ -139,7 +139,7 @@ module lst_expand
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
-      .tab         (tab),
+      .rz          (tab.rz),
       .tok_valid   (tok_valid),
       .tok_ready   (tok_ready),
       .tok_trip    (tok_trip),

@@ -1,4 +1,4 @@
-// Triplet arithmetic of one expand lane: seed parameters and R-z test, two pairs a cycle.
+// Triplet forming and R-z test of one expand lane, two pairs a cycle.
 module lst_expand_trip
   import lst_pkg::*;
 #(
@@ -8,8 +8,8 @@ module lst_expand_trip
     input logic rst_n,
     input logic flush,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the seed coefficients and the R-z constants are read here
-    input lst_eng_tab_t tab,
+    // The radius differences and tolerance go unread without the R-z filter
+    input lst_rz_tab_t rz,
     // verilator lint_on UNUSEDSIGNAL
 
     input  logic                  tok_valid,
@@ -25,18 +25,15 @@ module lst_expand_trip
     input  bin_t                  tok_kb,
     input  bin_t                  tok_kc,
 
-    output logic      out_valid,
-    input  logic      out_ready,
-    output lst_trip_t out
+    output logic         out_valid,
+    input  logic         out_ready,
+    output lst_triplet_t out
 );
 
   localparam int unsigned LANES = 2;  // Y hits per token
-  localparam int unsigned PHI_PROD_W = COEF_W + PHI_W + 1;
-  localparam int unsigned SUM_W = PHI_PROD_W + 2;
   localparam int unsigned DZ_W = Z_W + 1;
   localparam int unsigned RZ_PROD_W = DZ_W + 16;
   localparam int unsigned RZ_DIFF_W = RZ_PROD_W + 1;
-  localparam int PAR_MAX = (1 << (PAR_W - 1)) - 1;
   localparam int unsigned OUT_DEPTH = 2;
 
   typedef struct packed {
@@ -60,12 +57,10 @@ module lst_expand_trip
   logic signed [DZ_W-1:0] trip_dzy[LANES];
   logic trip_load;
 
-  // S and X products are shared by the lanes, Y products are per lane
+  // The X product is shared by the lanes, Y products are per lane
   logic prod_valid;
   token_t prod_tok;
   lst_hit_t [LANES-1:0] prod_y;
-  logic signed [PHI_PROD_W-1:0] prod_sx[4][2];
-  logic signed [PHI_PROD_W-1:0] prod_py[LANES][4];
   logic signed [RZ_PROD_W-1:0] prod_rzx;
   logic signed [RZ_PROD_W-1:0] prod_rzy[LANES];
   logic prod_load;
@@ -73,7 +68,6 @@ module lst_expand_trip
   logic sum_valid;
   token_t sum_tok;
   lst_hit_t [LANES-1:0] sum_y;
-  logic signed [SUM_W-1:0] sum_par[LANES][4];
   // verilator lint_off UNUSEDSIGNAL
   logic signed [RZ_DIFF_W-1:0] sum_rz[LANES];  // unused without the R-z filter
   // verilator lint_on UNUSEDSIGNAL
@@ -81,18 +75,16 @@ module lst_expand_trip
 
   logic res_valid;
   logic [LANES-1:0] res_emit;
-  lst_trip_t [LANES-1:0] res;
+  lst_triplet_t [LANES-1:0] res;
   logic res_load;
   logic res_pop;
   logic [LANES-1:0] next_emit;
-  lst_trip_t [LANES-1:0] next_res;
+  lst_triplet_t [LANES-1:0] next_res;
   logic [LANES-1:0] pass;
   logic res_valid_item;
   logic out_q_ready;
-  lst_trip_t res_item;
+  lst_triplet_t res_item;
 
-  logic [3:0][1:0][PHI_W:0] par_sx;
-  logic [LANES-1:0][3:0][PHI_W:0] par_y;
   logic [LANES-1:0] rz_pass;
 
   // PIPELINE CONTROL
@@ -150,32 +142,13 @@ module lst_expand_trip
   end
 
   // PRODUCTS
-  // Inputs S, X, Y are the phi strips for curvature and phi0, z for the rest
-  always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      par_sx[j][0] = (j < 2) ? {1'b0, trip_tok.hit_s.phi} : (PHI_W + 1)'(trip_tok.hit_s.z);
-      par_sx[j][1] = (j < 2) ? {1'b0, trip_tok.hit_x.phi} : (PHI_W + 1)'(trip_tok.hit_x.z);
-      for (int b = 0; b < LANES; b++) begin
-        par_y[b][j] = (j < 2) ? {1'b0, trip_y[b].phi} : (PHI_W + 1)'(trip_y[b].z);
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (prod_load && trip_valid) begin
       prod_tok <= trip_tok;
       prod_y   <= trip_y;
-      for (int j = 0; j < 4; j++) begin
-        for (int i = 0; i < 2; i++) begin
-          prod_sx[j][i] <= PHI_PROD_W'(tab.seed_coef[j][i]) * PHI_PROD_W'(signed'(par_sx[j][i]));
-        end
-        for (int b = 0; b < LANES; b++) begin
-          prod_py[b][j] <= PHI_PROD_W'(tab.seed_coef[j][2]) * PHI_PROD_W'(signed'(par_y[b][j]));
-        end
-      end
-      prod_rzx <= RZ_PROD_W'(trip_dzx) * RZ_PROD_W'(tab.rz.dry);
+      prod_rzx <= RZ_PROD_W'(trip_dzx) * RZ_PROD_W'(rz.dry);
       for (int b = 0; b < LANES; b++) begin
-        prod_rzy[b] <= RZ_PROD_W'(trip_dzy[b]) * RZ_PROD_W'(tab.rz.drx);
+        prod_rzy[b] <= RZ_PROD_W'(trip_dzy[b]) * RZ_PROD_W'(rz.drx);
       end
     end
   end
@@ -186,16 +159,12 @@ module lst_expand_trip
       sum_tok <= prod_tok;
       sum_y   <= prod_y;
       for (int b = 0; b < LANES; b++) begin
-        for (int j = 0; j < 4; j++) begin
-          sum_par[b][j] <= SUM_W'(prod_sx[j][0]) + SUM_W'(prod_sx[j][1]) + SUM_W'(prod_py[b][j])
-              + SUM_W'(2048);
-        end
         sum_rz[b] <= RZ_DIFF_W'(prod_rzy[b]) - RZ_DIFF_W'(prod_rzx);
       end
     end
   end
 
-  // ROUNDING, SATURATION AND R-Z TEST
+  // R-Z TEST
   // The seed's end rides on the lane of the last pair, as an empty item if
   // that pair fails, so the item stream is that of a one-pair replay
   assign next_emit[0] = pass[0] || (sum_tok.seed_end && !sum_tok.trip[1]);
@@ -205,7 +174,7 @@ module lst_expand_trip
     if (CFG.rz_en) begin : g_rz
       logic [RZ_DIFF_W-1:0] rz_abs;
       assign rz_abs = sum_rz[b][RZ_DIFF_W-1] ? RZ_DIFF_W'(-sum_rz[b]) : RZ_DIFF_W'(sum_rz[b]);
-      assign rz_pass[b] = (32'(rz_abs) <= tab.rz.tol);
+      assign rz_pass[b] = (32'(rz_abs) <= rz.tol);
     end else begin : g_no_rz
       assign rz_pass[b] = 1'b1;
     end
@@ -218,17 +187,13 @@ module lst_expand_trip
       next_res[b].none     = !pass[b];
       next_res[b].last     = sum_tok.seed_end && ((b == 1) || !sum_tok.trip[1]);
       if (pass[b]) begin
-        next_res[b].road     = sum_tok.road;
-        next_res[b].hit_s    = sum_tok.hit_s;
-        next_res[b].hit_x    = sum_tok.hit_x;
-        next_res[b].hit_y    = sum_y[b];
-        next_res[b].ka       = sum_tok.ka;
-        next_res[b].kb       = sum_tok.kb;
-        next_res[b].kc       = sum_tok.kc;
-        next_res[b].par.curv = saturate(sum_par[b][0]);
-        next_res[b].par.phi0 = saturate(sum_par[b][1]);
-        next_res[b].par.z0   = saturate(sum_par[b][2]);
-        next_res[b].par.tanl = saturate(sum_par[b][3]);
+        next_res[b].road  = sum_tok.road;
+        next_res[b].hit_s = sum_tok.hit_s;
+        next_res[b].hit_x = sum_tok.hit_x;
+        next_res[b].hit_y = sum_y[b];
+        next_res[b].ka    = sum_tok.ka;
+        next_res[b].kb    = sum_tok.kb;
+        next_res[b].kc    = sum_tok.kc;
       end
     end
   end
@@ -249,14 +214,6 @@ module lst_expand_trip
     if (res_load && sum_valid) res <= next_res;
   end
 
-  function automatic par_t saturate(input logic signed [SUM_W-1:0] sum);
-    logic signed [SUM_W-1:0] shifted;
-    shifted = sum >>> COEF_FRAC;
-    if (shifted > SUM_W'(PAR_MAX)) return par_t'(PAR_MAX);
-    if (shifted < -SUM_W'(PAR_MAX) - 1) return par_t'(-PAR_MAX - 1);
-    return par_t'(shifted);
-  endfunction
-
   // OUTPUT QUEUE
   assign res_item = res_emit[0] ? res[0] : res[1];
 
@@ -264,7 +221,7 @@ module lst_expand_trip
   // reach back through the pipeline loads into the replay and the lookup.
   // verilator lint_off PINCONNECTEMPTY
   lst_fifo #(
-      .T    (lst_trip_t),
+      .T    (lst_triplet_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_q (
       .clk      (clk),

@@ -29,9 +29,9 @@ module lst_lane
     output logic [1:0] rd_rsp_ready,
     input  rsp_t [1:0] rd_rsp,
 
-    output logic      out_valid,
-    input  logic      out_ready,
-    output lst_trip_t out,
+    output logic         out_valid,
+    input  logic         out_ready,
+    output lst_triplet_t out,
 
     output logic halt
 );

@@ -1,9 +1,21 @@
 // Unit testbench of the road expansion against the behavioral triplet model.
-module tb_expand;
+module tb_expand
   import lst_pkg::*;
+#(
+    // Road queue of the encoder lane, which the lane phases measure
+    parameter int ROAD_FIFO_DEPTH = CFG_DEFAULT.road_fifo_depth
+);
   import tb_seed_model_pkg::*;
 
+  function automatic lst_cfg_t lane_config(input int depth);
+    lst_cfg_t c;
+    c = CFG_DEFAULT;
+    c.road_fifo_depth = depth;
+    return c;
+  endfunction
+
   localparam lst_cfg_t CFG = CFG_DEFAULT;
+  localparam lst_cfg_t LANE_CFG = lane_config(ROAD_FIFO_DEPTH);
   localparam int HITS = CFG.hit_count;
   localparam int BINS = CFG.bin_count;
   localparam int WATCHDOG = 3_000_000;
@@ -15,39 +27,83 @@ module tb_expand;
   // Exit status without the simulator's own abort message after the result line
   import "DPI-C" function void exit(input int status);
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    flush;
-  lst_eng_tab_t            tab;
-  logic         [BINS-1:0] bitmap_x;
-  logic         [BINS-1:0] bitmap_y;
-  logic                    in_valid;
-  logic                    in_ready;
-  lst_road_t               in;
-  logic         [     1:0] rd_req_valid;
-  logic         [     1:0] rd_req_ready;
-  lst_rdreq_t   [     1:0] rd_req;
-  logic         [     1:0] rd_rsp_valid;
-  logic         [     1:0] rd_rsp_ready;
-  lst_rdrsp_t   [     1:0] rd_rsp;
-  logic                    out_valid;
-  logic                    out_ready;
-  lst_trip_t               out;
+  logic clk;
+  logic rst_n;
+  logic flush;
+  lst_eng_tab_t tab;
+  logic [BINS-1:0] bitmap_x;
+  logic [BINS-1:0] bitmap_y;
+  logic in_valid;
+  logic in_ready;
+  lst_road_t in;
+  logic [1:0] rd_req_valid;
+  logic [1:0] rd_req_ready;
+  lst_rdreq_t [1:0] rd_req;
+  logic [1:0] rd_rsp_valid;
+  logic [1:0] rd_rsp_ready;
+  lst_rdrsp_t [1:0] rd_rsp;
+  logic out_valid;
+  logic out_ready;
+  lst_triplet_t out;
+
+  // Expand and lane ports, of which lane_on picks one
+  logic lane_on;
+  logic [1:0] dut_req_valid;
+  logic [1:0] dut_req_ready;
+  lst_rdreq_t [1:0] dut_req;
+  logic [1:0] dut_rsp_valid;
+  logic [1:0] dut_rsp_ready;
+  logic dut_out_valid;
+  logic dut_out_ready;
+  lst_triplet_t dut_out;
+  logic lane_free;
+  logic lane_load;
+  lst_seedctx_t lane_ctx;
+  logic [CFG.road_count-1:0] lane_roads;
+  logic [1:0] lane_req_valid;
+  logic [1:0] lane_req_ready;
+  lst_rdreq_t [1:0] lane_req;
+  logic [1:0] lane_rsp_valid;
+  logic [1:0] lane_rsp_ready;
+  logic lane_out_valid;
+  logic lane_out_ready;
+  lst_triplet_t lane_out;
+  logic lane_halt;
+  lst_road_t lane_list[$];  // roads of the vector being loaded
 
   // Layer content and store knobs
-  lst_hit_t                hits_x        [HITS];
-  lst_hit_t                hits_y        [HITS];
-  int                      total_x;
-  int                      total_y;
-  hit_list_t               list_x;
-  hit_list_t               list_y;
-  int                      latency_min;
-  int                      latency_max;
-  int                      req_stall;
-  int                      rsp_stall;
-  int                      store_errors  [   2];
-  int                      store_requests[   2];
-  int                      store_served  [   2];
+  lst_hit_t hits_x[HITS];
+  lst_hit_t hits_y[HITS];
+  int total_x;
+  int total_y;
+  hit_list_t list_x;
+  hit_list_t list_y;
+  int latency_min;
+  int latency_max;
+  int req_stall;
+  int rsp_stall;
+  int store_errors[2];
+  int store_requests[2];
+  int store_served[2];
+
+  // The bins are read from the store models, or from two lst_store units
+  // when store_real is set
+  logic store_real;
+  logic [1:0] model_req_valid;
+  logic [1:0] model_req_ready;
+  logic [1:0] model_rsp_valid;
+  logic [1:0] model_rsp_ready;
+  lst_rdrsp_t [1:0] model_rsp;
+  logic [1:0] real_req_valid;
+  logic [1:0] real_req_ready;
+  logic [1:0] real_rsp_valid;
+  logic [1:0] real_rsp_ready;
+  lst_rdrsp_t [1:0] real_rsp;
+  logic [1:0] fill_valid;
+  lst_fill_t [1:0] fill;
+  logic fill_clear;
+  logic real_proc;
+  logic [1:0][BINS-1:0] real_bitmap;
 
   lst_expand #(
       .CFG   (CFG),
@@ -62,16 +118,56 @@ module tb_expand;
       .in_valid    (in_valid),
       .in_ready    (in_ready),
       .in          (in),
-      .rd_req_valid(rd_req_valid),
-      .rd_req_ready(rd_req_ready),
-      .rd_req      (rd_req),
-      .rd_rsp_valid(rd_rsp_valid),
-      .rd_rsp_ready(rd_rsp_ready),
+      .rd_req_valid(dut_req_valid),
+      .rd_req_ready(dut_req_ready),
+      .rd_req      (dut_req),
+      .rd_rsp_valid(dut_rsp_valid),
+      .rd_rsp_ready(dut_rsp_ready),
       .rd_rsp      (rd_rsp),
-      .out_valid   (out_valid),
-      .out_ready   (out_ready),
-      .out         (out)
+      .out_valid   (dut_out_valid),
+      .out_ready   (dut_out_ready),
+      .out         (dut_out)
   );
+
+  // A whole encoder lane reads the same stores while lane_on is set
+  lst_lane #(
+      .CFG   (LANE_CFG),
+      .ENGINE(1'b0)
+  ) u_lane (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .tab         (tab),
+      .bitmap_x    (bitmap_x),
+      .bitmap_y    (bitmap_y),
+      .free        (lane_free),
+      .load        (lane_load),
+      .load_valid  (1'b1),
+      .load_ctx    (lane_ctx),
+      .load_roads  (lane_roads),
+      .rd_req_valid(lane_req_valid),
+      .rd_req_ready(lane_req_ready),
+      .rd_req      (lane_req),
+      .rd_rsp_valid(lane_rsp_valid),
+      .rd_rsp_ready(lane_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .out_valid   (lane_out_valid),
+      .out_ready   (lane_out_ready),
+      .out         (lane_out),
+      .halt        (lane_halt)
+  );
+
+  assign rd_req_valid   = lane_on ? lane_req_valid : dut_req_valid;
+  assign rd_req         = lane_on ? lane_req : dut_req;
+  assign rd_rsp_ready   = lane_on ? lane_rsp_ready : dut_rsp_ready;
+  assign dut_req_ready  = lane_on ? '0 : rd_req_ready;
+  assign dut_rsp_valid  = lane_on ? '0 : rd_rsp_valid;
+  assign lane_req_ready = lane_on ? rd_req_ready : '0;
+  assign lane_rsp_valid = lane_on ? rd_rsp_valid : '0;
+  assign out_valid      = lane_on ? lane_out_valid : dut_out_valid;
+  assign out            = lane_on ? lane_out : dut_out;
+  assign dut_out_ready  = out_ready && !lane_on;
+  assign lane_out_ready = out_ready && lane_on;
 
   tb_store_reader #(
       .CFG(CFG)
@@ -85,12 +181,12 @@ module tb_expand;
       .latency_max(latency_max),
       .req_stall  (req_stall),
       .rsp_stall  (rsp_stall),
-      .req_valid  (rd_req_valid[0]),
-      .req_ready  (rd_req_ready[0]),
+      .req_valid  (model_req_valid[0]),
+      .req_ready  (model_req_ready[0]),
       .req        (rd_req[0]),
-      .rsp_valid  (rd_rsp_valid[0]),
-      .rsp_ready  (rd_rsp_ready[0]),
-      .rsp        (rd_rsp[0]),
+      .rsp_valid  (model_rsp_valid[0]),
+      .rsp_ready  (model_rsp_ready[0]),
+      .rsp        (model_rsp[0]),
       .errors     (store_errors[0]),
       .requests   (store_requests[0]),
       .served     (store_served[0])
@@ -108,16 +204,54 @@ module tb_expand;
       .latency_max(latency_max),
       .req_stall  (req_stall),
       .rsp_stall  (rsp_stall),
-      .req_valid  (rd_req_valid[1]),
-      .req_ready  (rd_req_ready[1]),
+      .req_valid  (model_req_valid[1]),
+      .req_ready  (model_req_ready[1]),
       .req        (rd_req[1]),
-      .rsp_valid  (rd_rsp_valid[1]),
-      .rsp_ready  (rd_rsp_ready[1]),
-      .rsp        (rd_rsp[1]),
+      .rsp_valid  (model_rsp_valid[1]),
+      .rsp_ready  (model_rsp_ready[1]),
+      .rsp        (model_rsp[1]),
       .errors     (store_errors[1]),
       .requests   (store_requests[1]),
       .served     (store_served[1])
   );
+
+  assign model_req_valid = store_real ? '0 : rd_req_valid;
+  assign model_rsp_ready = store_real ? '0 : rd_rsp_ready;
+  assign real_req_valid  = store_real ? rd_req_valid : '0;
+  assign real_rsp_ready  = store_real ? rd_rsp_ready : '0;
+  assign rd_req_ready    = store_real ? real_req_ready : model_req_ready;
+  assign rd_rsp_valid    = store_real ? real_rsp_valid : model_rsp_valid;
+  assign rd_rsp          = store_real ? real_rsp : model_rsp;
+
+  for (genvar l = 0; l < 2; l++) begin : g_real
+    // verilator lint_off PINCONNECTEMPTY
+    lst_store #(
+        .CFG    (CFG),
+        .READERS(1)
+    ) u_store (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .fill_valid  (fill_valid[l]),
+        .fill        (fill[l]),
+        .clear_valid (fill_clear),
+        .clear_buf   (1'b0),
+        .proc_valid  (real_proc),
+        .proc_buf    (1'b0),
+        .rd_flush    (flush),
+        .bitmap      (real_bitmap[l]),
+        .count       (),
+        .rd_req_valid(real_req_valid[l]),
+        .rd_req_ready(real_req_ready[l]),
+        .rd_req      (rd_req[l]),
+        .rd_rsp_valid(real_rsp_valid[l]),
+        .rd_rsp_ready(real_rsp_ready[l]),
+        .rd_rsp      (real_rsp[l]),
+        .seed_rd_en  (1'b0),
+        .seed_rd_idx ('0),
+        .seed_rd_hit ()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
 
   // CLOCK AND WATCHDOG
   int cycle;
@@ -146,23 +280,33 @@ module tb_expand;
   endfunction
 
   // SCOREBOARD
-  trip_list_t expected;
-  int         out_count;
-  int         first_out;
-  int         last_out;
-  int         first_in;
-  int         rz_fail_seen;
-  int         none_seen;
-  int         trip_count;
-  int         phase_start;
-  int         formed;
-  int         roads_in;
+  // The model's items carry seed parameters, which this unit no longer forms
+  typedef lst_triplet_t triplet_list_t[$];
+
+  triplet_list_t expected;
+  int            out_count;
+  int            first_out;
+  int            last_out;
+  int            first_in;
+  int            rz_fail_seen;
+  int            none_seen;
+  int            trip_count;
+  int            phase_start;
+  int            formed;
+  int            roads_in;
 
   // Per seed hit, for the steady-state rates
-  int         seed_roads   [$];
-  int         seed_formed  [$];
-  int         seed_done    [$];  // cycle of the seed hit's last item
-  bit         seed_open;
+  int            seed_roads   [$];
+  int            seed_formed  [$];
+  int            seed_done    [$];  // cycle of the seed hit's last item
+  bit            seed_open;
+
+  // Seed hits between their first road in and their last item out
+  int            seed_start   [$];
+  int            open_seeds;
+  int            open_most;
+  int            latency_low;
+  int            latency_high;
 
   // READ SHARING
   // Requests at the reader models are matched to seed hits in order. Every
@@ -235,9 +379,14 @@ module tb_expand;
     end
   endfunction
 
-  function automatic string trip_text(input lst_trip_t t);
+  // The parameters are the last field of the model's item
+  function automatic lst_triplet_t without_par(input lst_trip_t t);
+    return lst_triplet_t'(t >> $bits(lst_par_t));
+  endfunction
+
+  function automatic string trip_text(input lst_triplet_t t);
     return $sformatf(
-        "seed %0d road %0d last %0b none %0b s %0d x %0d y %0d ka %0d kb %0d kc %0d par %0d %0d %0d %0d",
+        "seed %0d road %0d last %0b none %0b s %0d x %0d y %0d ka %0d kb %0d kc %0d",
         t.seed_idx,
         t.road,
         t.last,
@@ -247,50 +396,63 @@ module tb_expand;
         t.hit_y.id,
         t.ka,
         t.kb,
-        t.kc,
-        t.par.curv,
-        t.par.phi0,
-        t.par.z0,
-        t.par.tanl
+        t.kc
     );
+  endfunction
+
+  function automatic void accept_road(input lst_road_t r);
+    trip_list_t trips;
+    bit pass[$];
+    trip_list_t all;
+    trips = expand_road(CFG, tab, r, list_x, list_y);
+    pass.delete();
+    all = road_triplets(CFG, tab, r, list_x, list_y, pass);
+    foreach (pass[i]) if (!pass[i]) rz_fail_seen++;
+    formed += all.size();
+    foreach (trips[i]) expected.push_back(without_par(trips[i]));
+    if (!seed_open) begin
+      seed_start.push_back(cycle);
+      open_seeds++;
+      if (open_seeds > open_most) open_most = open_seeds;
+      seed_roads.push_back(0);
+      seed_formed.push_back(0);
+    end
+    seed_roads[$]++;
+    seed_formed[$] += all.size();
+    seed_open = !r.last;
+    reads_road(r);
+    if (first_in < 0) first_in = cycle;
+    roads_in++;
   endfunction
 
   always @(posedge clk) begin
     if (rst_n && flush) begin
       reads_clear();
       seed_open = 1'b0;
+      seed_start.delete();
+      open_seeds = 0;
     end
     if (rst_n && !flush) begin
-      if (in_valid && in_ready) begin
-        trip_list_t trips;
-        bit pass[$];
-        trip_list_t all;
-        trips = expand_road(CFG, tab, in, list_x, list_y);
-        pass.delete();
-        all = road_triplets(CFG, tab, in, list_x, list_y, pass);
-        foreach (pass[i]) if (!pass[i]) rz_fail_seen++;
-        formed += all.size();
-        foreach (trips[i]) expected.push_back(trips[i]);
-        if (!seed_open) begin
-          seed_roads.push_back(0);
-          seed_formed.push_back(0);
-        end
-        seed_roads[$]++;
-        seed_formed[$] += all.size();
-        seed_open = !in.last;
-        reads_road(in);
-        if (first_in < 0) first_in = cycle;
-        roads_in++;
+      if (in_valid && in_ready && !lane_on) accept_road(in);
+      if (lane_load) begin
+        foreach (lane_list[i]) accept_road(lane_list[i]);
       end
       if (out_valid && out_ready) begin
         if (expected.size() == 0) begin
           check(1'b0, $sformatf("unexpected item %s", trip_text(out)));
         end else begin
-          lst_trip_t want;
+          lst_triplet_t want;
           want = expected.pop_front();
           check(out == want, $sformatf("item %s, expected %s", trip_text(out), trip_text(want)));
         end
-        if (out.last) seed_done.push_back(cycle);
+        if (out.last) begin
+          int latency;
+          latency = cycle - seed_start.pop_front();
+          if (latency < latency_low) latency_low = latency;
+          if (latency > latency_high) latency_high = latency;
+          open_seeds--;
+          seed_done.push_back(cycle);
+        end
         if (out.none) none_seen++;
         else trip_count++;
         if (out_count == 0) first_out = cycle;
@@ -423,14 +585,6 @@ module tb_expand;
     end
     t.align[0].reverse = 1'(stim_range(1));
     t.align[1].reverse = 1'(stim_range(1));
-    for (int j = 0; j < 4; j++) begin
-      for (int i = 0; i < 3; i++) begin
-        t.seed_coef[j][i] = coef_t'(stim_random());
-      end
-    end
-    // Extreme coefficients now and then to reach the saturation
-    if (stim_range(3) == 0) t.seed_coef[0][0] = coef_t'(18'h1FFFF);
-    if (stim_range(3) == 0) t.seed_coef[2][2] = coef_t'(18'h20000);
     t.rz.drx = 16'(stim_range(400, 100));
     t.rz.dry = 16'(stim_range(700, 200));
     if (stim_range(1) == 1) t.rz.dry = -t.rz.dry;
@@ -499,6 +653,31 @@ module tb_expand;
     end
     @(negedge clk);
     in_valid = 1'b0;
+  endtask
+
+  // Loads the roads of each seed hit into the lane as one road vector
+  task automatic send_vectors(input lst_road_t roads[$]);
+    int next;
+    next = 0;
+    while (next < roads.size()) begin
+      lst_road_t group[$];
+      group.delete();
+      do group.push_back(roads[next++]); while (!group[$].last && next < roads.size());
+      @(negedge clk);
+      while (!lane_free || stim_range(
+          99
+      ) >= valid_percent) begin
+        lane_load = 1'b0;
+        @(negedge clk);
+      end
+      lane_load  = 1'b1;
+      lane_ctx   = group[0].ctx;
+      lane_roads = '0;
+      foreach (group[k]) lane_roads[group[k].road] = 1'b1;
+      lane_list = group;
+    end
+    @(negedge clk);
+    lane_load = 1'b0;
   endtask
 
   int phase_named;
@@ -596,7 +775,8 @@ module tb_expand;
   task automatic rate_phase(input string phase, input int roads_count, input int base_mod,
                             input int road_high, output real roads_rate, output real items_rate,
                             output real steady_roads, output real steady_triplets,
-                            input int per_seed = 1, input bit seed_z_zero = 1'b0);
+                            input int per_seed = 1, input bit seed_z_zero = 1'b0,
+                            input bit via_lane = 1'b0);
     lst_road_t roads[$];
     lst_hit_t seed;
     int start_count;
@@ -623,12 +803,18 @@ module tb_expand;
     end
     start_count = out_count;
     first_in = -1;
+    open_most = 0;
+    latency_low = WATCHDOG;
+    latency_high = 0;
     seed_roads.delete();
     seed_formed.delete();
     seed_done.delete();
     seed_open = 1'b0;
-    send_roads(roads);
+    lane_on   = via_lane;
+    if (via_lane) send_vectors(roads);
+    else send_roads(roads);
     drain(phase);
+    lane_on = 1'b0;
     roads_rate = real'(roads_count) / real'(last_out - first_in + 1);
     items_rate = real'(out_count - start_count) / real'(last_out - first_in + 1);
     check(seed_done.size() == seed_roads.size() && seed_done.size() >= 2, $sformatf(
@@ -644,6 +830,43 @@ module tb_expand;
     steady_triplets = real'(later_triplets) / real'(window);
     $display("%s: %0d roads and %0d triplets in %0d cycles, %.3f roads and %.3f triplets per cycle",
              phase, later_roads, later_triplets, window, steady_roads, steady_triplets);
+    $display(
+        "%s: a seed hit takes %0d to %0d cycles from its first road in to its last item out, %0d open at most",
+        phase, latency_low, latency_high, open_most);
+  endtask
+
+  // Writes the layers into buffer 0 of both lst_store units, one hit a cycle
+  // in list order, and reads from them from then on
+  task automatic fill_real();
+    int most;
+    store_real = 1'b0;
+    real_proc  = 1'b0;
+    @(negedge clk);
+    fill_clear = 1'b1;
+    @(negedge clk);
+    fill_clear = 1'b0;
+    most = (total_x > total_y) ? total_x : total_y;
+    for (int i = 0; i < most; i++) begin
+      lst_hit_t h[2];
+      h[0] = hits_x[i];
+      h[1] = hits_y[i];
+      for (int l = 0; l < 2; l++) begin
+        fill_valid[l]   = i < ((l == 0) ? total_x : total_y);
+        fill[l].buf_sel = 1'b0;
+        fill[l].bin     = h[l].bin;
+        fill[l].id      = h[l].id;
+        fill[l].phi     = h[l].phi;
+        fill[l].z       = h[l].z;
+        if (fill_valid[l]) check(int'(h[l].id) == i, "store fill: hit ids are not in list order");
+      end
+      @(negedge clk);
+    end
+    fill_valid = '0;
+    repeat (3) @(negedge clk);
+    real_proc  = 1'b1;
+    store_real = 1'b1;
+    check(real_bitmap[0] == bitmap_x && real_bitmap[1] == bitmap_y,
+          "store fill: the store bitmaps differ from the layers");
   endtask
 
   initial begin
@@ -670,6 +893,15 @@ module tb_expand;
     req_stall = 20;
     rsp_stall = 20;
     tab = '0;
+    store_real = 1'b0;
+    real_proc = 1'b0;
+    lane_on = 1'b0;
+    lane_load = 1'b0;
+    lane_ctx = '0;
+    lane_roads = '0;
+    fill_valid = '0;
+    fill = '0;
+    fill_clear = 1'b0;
     set_layers(x, y);
     reset_dut();
 
@@ -722,11 +954,11 @@ module tb_expand;
       check(none_seen > 0, "rz: no closing item seen");
     end
 
-    // Saturation and R-z bounds met exactly
+    // R-z bounds met exactly
     begin
       lst_hit_t seed;
       lst_hit_t h;
-      int sat_before;
+      int trips_before;
       x.delete();
       y.delete();
       for (int i = 0; i < 3; i++) begin
@@ -745,9 +977,6 @@ module tb_expand;
       tab.align[1] = '0;
       tab.map[0].first_x = POS_W'(10);
       tab.map[0].first_y = POS_W'(20);
-      // Curvature reaches 131071 to 131073, phi0 -131071 to -131073
-      tab.seed_coef[0] = '{coef_t'(0), coef_t'(4096), coef_t'(8192)};
-      tab.seed_coef[1] = '{coef_t'(0), coef_t'(-4096), coef_t'(-8192)};
       // |5 * 100 - z_x * 50| is 550, 500 and 450 against a tolerance of 500
       tab.rz.drx = 16'd100;
       tab.rz.dry = 16'd50;
@@ -757,10 +986,10 @@ module tb_expand;
       seed.z = '0;
       roads.delete();
       roads.push_back(make_road(seed, 0, 0, 0, 0, 1'b1));
-      sat_before = trip_count;
+      trips_before = trip_count;
       send_roads(roads);
       drain("bounds");
-      check(trip_count - sat_before == 2, "bounds: two of three triplets pass the R-z test");
+      check(trip_count - trips_before == 2, "bounds: two of three triplets pass the R-z test");
     end
 
     // Back-to-back roads of one seed hit over common bins, with store stalls
@@ -820,14 +1049,16 @@ module tb_expand;
       drain("flush");
     end
 
+    // Random roads over bins read from lst_store units
+    set_layers(random_layer(100, 0, 200), random_layer(90, 0, 200));
+    fill_real();
+    random_phase("random_store", 40, 0, -20, 120, 0, 127);
+
     // RATES
-    // One hit per bin, one bin per layer and road, no stalls
+    // Bins are read from lst_store units from here on. One hit per bin, one
+    // bin per layer and road, no stalls.
     valid_percent = 100;
     ready_percent = 100;
-    latency_min = 3;
-    latency_max = 3;
-    req_stall = 0;
-    rsp_stall = 0;
     tab = random_tab(2);
     tab.rz.tol = '1;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -841,6 +1072,7 @@ module tb_expand;
     for (int b = 0; b < 128; b++) x.push_back(make_hit(b, b));
     for (int b = 0; b < 128; b++) y.push_back(make_hit(b, b));
     set_layers(x, y);
+    fill_real();
     rate_phase("rate_roads", 400, 32, 31, roads_rate, items_rate, steady_roads, steady_triplets);
     $display("rate: %.3f roads per cycle with one hit per bin", roads_rate);
     check(roads_rate >= 0.95, "rate: under 0.95 roads per cycle with one hit per bin");
@@ -867,12 +1099,32 @@ module tb_expand;
       tab.map[e].first_y = POS_W'(e);
     end
 
+    // The whole lane, encoder and road queue included, on seed hits of one
+    // to eight roads. One road per seed hit is outside the target, because
+    // the lane's input register takes a vector only every other cycle.
+    for (int roads_per_seed = 1; roads_per_seed <= 8; roads_per_seed *= 2) begin
+      string name;
+      name = $sformatf("lane_%0d_roads", roads_per_seed);
+      rate_phase(name, 400, 32, 31, roads_rate, items_rate, steady_roads, steady_triplets,
+                 roads_per_seed, 1'b0, 1'b1);
+      if (roads_per_seed > 1) begin
+        check(steady_roads >= ROAD_RATE_TARGET, $sformatf(
+              "%s: %.3f roads per cycle with a road queue of %0d, under the target of %.1f",
+              name,
+              steady_roads,
+              ROAD_FIFO_DEPTH,
+              ROAD_RATE_TARGET
+              ));
+      end
+    end
+
     // Three X and four Y hits per bin
     x.delete();
     y.delete();
     for (int i = 0; i < 120; i++) x.push_back(make_hit(i, i / 3));
     for (int i = 0; i < 128; i++) y.push_back(make_hit(i, i / 4));
     set_layers(x, y);
+    fill_real();
     rate_phase("rate_triplets", 60, 8, 23, roads_rate, items_rate, steady_roads, steady_triplets);
     $display("rate: %.3f triplets per cycle with several hits per bin", items_rate);
     check(items_rate >= 0.95, "rate: under 0.95 triplets per cycle");
@@ -888,6 +1140,7 @@ module tb_expand;
       y.push_back(h);
     end
     set_layers(x, y);
+    fill_real();
     tab.rz.drx = 16'd1;
     tab.rz.dry = 16'd0;
     tab.rz.tol = '0;
@@ -908,6 +1161,14 @@ module tb_expand;
     check(steady_triplets >= TRIPLET_RATE_TARGET, $sformatf(
           "rate_formed_shared: %.3f triplets per cycle, under the target of %.1f",
           steady_triplets,
+          TRIPLET_RATE_TARGET
+          ));
+    rate_phase("lane_formed", 160, 8, 23, roads_rate, items_rate, steady_roads, steady_triplets, 8,
+               1'b1, 1'b1);
+    check(steady_triplets >= TRIPLET_RATE_TARGET, $sformatf(
+          "lane_formed: %.3f triplets per cycle with a road queue of %0d, under the target of %.1f",
+          steady_triplets,
+          ROAD_FIFO_DEPTH,
           TRIPLET_RATE_TARGET
           ));
 

@@ -1,0 +1,179 @@
+// Seed parameters of merged triplets, one independent pipeline per way.
+module lst_expand_par
+  import lst_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // The arithmetic has the same widths in every build
+    parameter lst_cfg_t    CFG  = CFG_DEFAULT,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned WAYS = 1
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic           flush,
+    input lst_seed_coef_t coef,
+
+    input  logic         [WAYS-1:0] in_valid,
+    output logic         [WAYS-1:0] in_ready,
+    input  lst_triplet_t [WAYS-1:0] in,
+
+    output logic      [WAYS-1:0] out_valid,
+    input  logic      [WAYS-1:0] out_ready,
+    output lst_trip_t [WAYS-1:0] out
+);
+
+  localparam int unsigned PARAMS = 4;
+  localparam int unsigned TERMS = 3;  // seed, X and Y hit
+  localparam int unsigned VALUE_W = PHI_W + 1;  // phi as a non-negative value, or z
+  localparam int unsigned PROD_W = COEF_W + VALUE_W;
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned ROUND = 1 << (COEF_FRAC - 1);
+  localparam int PAR_MAX = (1 << (PAR_W - 1)) - 1;
+
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  if (WAYS < 1) begin : g_bad_ways
+    $error("lst_expand_par: needs at least one way");
+  end
+
+  function automatic par_t saturate(input sum_t sum);
+    sum_t shifted;
+    shifted = sum >>> COEF_FRAC;
+    if (shifted > SUM_W'(PAR_MAX)) return par_t'(PAR_MAX);
+    if (shifted < -SUM_W'(PAR_MAX) - 1) return par_t'(-PAR_MAX - 1);
+    return par_t'(shifted);
+  endfunction
+
+  function automatic lst_trip_t with_par(input lst_triplet_t t, input lst_par_t par);
+    lst_trip_t r;
+    r.seed_idx = t.seed_idx;
+    r.road     = t.road;
+    r.last     = t.last;
+    r.none     = t.none;
+    r.hit_s    = t.hit_s;
+    r.hit_x    = t.hit_x;
+    r.hit_y    = t.hit_y;
+    r.ka       = t.ka;
+    r.kb       = t.kb;
+    r.kc       = t.kc;
+    r.par      = par;
+    return r;
+  endfunction
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    logic         hold_valid;
+    lst_triplet_t hold;
+    logic         hold_load;
+
+    logic         prod_valid;
+    lst_triplet_t prod_item;
+    prod_t        prod       [PARAMS] [TERMS];
+    logic         prod_load;
+
+    logic         sum_valid;
+    lst_triplet_t sum_item;
+    sum_t         sum        [PARAMS];
+    logic         sum_load;
+
+    logic         res_valid;
+    lst_trip_t    res;
+    logic         res_load;
+
+    value_t       value      [PARAMS] [TERMS];
+    lst_par_t     par;
+
+    // PIPELINE CONTROL
+    assign res_load     = !res_valid || out_ready[w];
+    assign sum_load     = !sum_valid || res_load;
+    assign prod_load    = !prod_valid || sum_load;
+    assign hold_load    = !hold_valid || prod_load;
+    assign in_ready[w]  = hold_load;
+    assign out_valid[w] = res_valid;
+    assign out[w]       = res;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_valid <= 1'b0;
+        prod_valid <= 1'b0;
+        sum_valid  <= 1'b0;
+        res_valid  <= 1'b0;
+      end else if (flush) begin
+        hold_valid <= 1'b0;
+        prod_valid <= 1'b0;
+        sum_valid  <= 1'b0;
+        res_valid  <= 1'b0;
+      end else begin
+        if (hold_load) hold_valid <= in_valid[w];
+        if (prod_load) prod_valid <= hold_valid;
+        if (sum_load) sum_valid <= prod_valid;
+        if (res_load) res_valid <= sum_valid;
+      end
+    end
+
+    // INPUT REGISTER
+    always_ff @(posedge clk) begin
+      if (hold_load && in_valid[w]) hold <= in[w];
+    end
+
+    // PRODUCTS
+    // Curvature and phi0 take the phi strips, z0 and tan-lambda the z values
+    always_comb begin
+      for (int j = 0; j < PARAMS; j++) begin
+        value[j][0] = (j < 2) ? {1'b0, hold.hit_s.phi} : VALUE_W'(hold.hit_s.z);
+        value[j][1] = (j < 2) ? {1'b0, hold.hit_x.phi} : VALUE_W'(hold.hit_x.z);
+        value[j][2] = (j < 2) ? {1'b0, hold.hit_y.phi} : VALUE_W'(hold.hit_y.z);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (prod_load && hold_valid) begin
+        prod_item <= hold;
+        for (int j = 0; j < PARAMS; j++) begin
+          for (int i = 0; i < TERMS; i++) begin
+            prod[j][i] <= PROD_W'(coef[j][i]) * PROD_W'(value[j][i]);
+          end
+        end
+      end
+    end
+
+    // SUMS
+    always_ff @(posedge clk) begin
+      if (sum_load && prod_valid) begin
+        sum_item <= prod_item;
+        for (int j = 0; j < PARAMS; j++) begin
+          sum[j] <= SUM_W'(prod[j][0]) + SUM_W'(prod[j][1]) + SUM_W'(prod[j][2]) + SUM_W'(ROUND);
+        end
+      end
+    end
+
+    // ROUNDING AND SATURATION
+    // A closing item carries no triplet, so its parameters are zero
+    always_comb begin
+      par = '0;
+      if (!sum_item.none) begin
+        par.curv = saturate(sum[0]);
+        par.phi0 = saturate(sum[1]);
+        par.z0   = saturate(sum[2]);
+        par.tanl = saturate(sum[3]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (res_load && sum_valid) res <= with_par(sum_item, par);
+    end
+
+    // ASSERTIONS
+`ifndef SYNTHESIS
+    a_out_stable :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      out_valid[w] && !out_ready[w] |=> out_valid[w] && $stable(
+        out[w]
+    ));
+    a_none_no_par :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid[w] && out[w].none |-> out[w].par == '0);
+`endif
+  end
+
+endmodule
