@@ -144,11 +144,14 @@ module lst_engine
   logic         [          LANES-1:0] lane_halt;
   logic         [          LANES-1:0] lane_out_valid;
   logic         [          LANES-1:0] lane_out_ready;
-  lst_trip_t    [          LANES-1:0] lane_out;
+  lst_triplet_t [          LANES-1:0] lane_out;
   logic         [          LANES-1:0] merge_grant;
   logic                               merge_valid;
   logic                               merge_ready;
-  lst_trip_t                          merge;
+  lst_triplet_t                       merge;
+  logic                               par_valid;
+  logic                               par_ready;
+  lst_trip_t                          par_out;
   logic                               trip_valid;
   logic                               trip_ready;
   lst_trip_t                          trip;
@@ -408,6 +411,23 @@ module lst_engine
   assign merge_valid    = (lane_out_valid != '0);
   assign lane_out_ready = merge_ready ? merge_grant : '0;
 
+  // SEED PARAMETERS
+  lst_expand_par #(
+      .CFG (CFG),
+      .WAYS(1)
+  ) u_par (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .coef     (tab.seed_coef),
+      .in_valid (merge_valid),
+      .in_ready (merge_ready),
+      .in       (merge),
+      .out_valid(par_valid),
+      .out_ready(par_ready),
+      .out      (par_out)
+  );
+
   // verilator lint_off PINCONNECTEMPTY
   // No queue in this unit needs its fill level
   lst_fifo #(
@@ -417,9 +437,9 @@ module lst_engine
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (merge_valid),
-      .in_ready (merge_ready),
-      .in_data  (merge),
+      .in_valid (par_valid),
+      .in_ready (par_ready),
+      .in_data  (par_out),
       .out_valid(trip_valid),
       .out_ready(trip_ready),
       .out_data (trip),
@@ -628,7 +648,7 @@ module lst_engine
   a_end_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == ST_END |-> !(pend_valid || hold_valid || align_out_valid || coinc_out_valid
-      || merge_valid || trip_valid || cand_valid || loop_arm || loop_on) && (lane_free == '1));
+      || merge_valid || par_valid || trip_valid || cand_valid || loop_arm || loop_on) && (lane_free == '1));
 `endif
 
 endmodule
