@@ -305,8 +305,10 @@ has read, and pairs adjacent ones into one K/K-1 read, so every occupied bin
 named by a seed hit's roads is read once per seed hit. This does not change
 the triplets or their order. With no store stall, a lane takes one road per
 cycle when each road has one X hit and one Y hit, and forms up to two
-triplets per cycle (one X hit with two consecutive Y hits). It holds its
-store responses back while its 128-hit buffer is full.
+triplets per cycle (one X hit with two consecutive Y hits). Its input
+register takes a seed hit at most every other cycle, so seed hits of a
+single road reach half that road rate in one lane. It holds its store
+responses back while its 128-hit buffer is full.
 
 Each triplet carries
 
@@ -338,6 +340,11 @@ seed parameters j (0 curvature, 1 phi0, 2 z0, 3 tan-lambda) are
 where ``v`` is the hit's phi (as a non-negative value) for j = 0 and 1 and
 its z for j = 2 and 3. ``>>>`` is an arithmetic shift (floor) and ``sat18``
 clamps to -131072 to 131071. The sum is exact.
+
+The lanes send triplets without parameters. Each engine computes them after
+the merge, in its seed-parameter stage (lst_expand_par), one pipeline per
+projection way at one triplet per cycle each, so the multipliers are not
+repeated in every lane.
 
 Projection
 ~~~~~~~~~~
