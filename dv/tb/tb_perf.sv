@@ -141,9 +141,13 @@ module tb_perf_evseq
 
   always @(tb_perf_pkg::report) begin
     for (int e = 0; e < 2; e++) begin
-      longint margin_min = -1;
-      longint window_min = -1;
-      int late = 0;
+      longint margin_min;
+      longint window_min;
+      int late;
+
+      margin_min = -1;
+      window_min = -1;
+      late = 0;
 
       if (release_events[e] == 0) continue;
       for (int i = 0; i < int'(event_count); i++) begin
@@ -316,8 +320,11 @@ module tb_perf_project
   end
 
   always @(tb_perf_pkg::report) begin
-    longint unsigned total = 0;
-    string shares = "";
+    longint unsigned total;
+    string shares;
+
+    total  = 0;
+    shares = "";
     foreach (triplets[w]) total += triplets[w];
     if (total != 0) begin
       $display(
