@@ -215,7 +215,7 @@ module lst_top
         .CFG         (CFG),
         .SEED_LIST   (IS_SEED_LAYER),
         .READERS     (READERS),
-        .COPIES      (CFG.read_copies[j]),
+        .COPIES      (int'(CFG.read_copies[j])),
         .LANE_READERS(LANE_READERS),
         .req_t       (lst_rdreq_t),
         .rsp_t       (lst_rdrsp_t)

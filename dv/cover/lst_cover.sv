@@ -218,13 +218,13 @@ module lst_cover
       lanes = (role == 2) ? 0 : CFG.lanes;
       for (int i = 0; i < int'(lanes); i++) begin
         if (xy_rsp_valid[own][role][i] && xy_rsp_ready[own][role][i]) begin
-          copy_busy[j][reader_copy(CFG.read_copies[j], lanes, i)][xy_rsp[own][role][i].hit.bin[0]] =
-              1'b1;
+          copy_busy[j][reader_copy(int'(CFG.read_copies[j]), lanes, i)][
+              xy_rsp[own][role][i].hit.bin[0]] = 1'b1;
         end
       end
       for (int w = 0; w < int'(WAYS); w++) begin
         if (proj_rsp_valid[1-own][w][role] && proj_rsp_ready[1-own][w][role]) begin
-          copy_busy[j][reader_copy(CFG.read_copies[j], lanes, lanes+w)][
+          copy_busy[j][reader_copy(int'(CFG.read_copies[j]), lanes, lanes+w)][
               proj_rsp[1-own][w][role].hit.bin[0]] = 1'b1;
         end
       end

@@ -10,7 +10,8 @@ package tb_perf_pkg;
   // Index of a generate scope in an instance path, as in g_layer[j]
   function automatic int unsigned path_index(input string path, input string scope);
     for (int i = 0; i + scope.len() < path.len(); i++) begin
-      if (path.substr(i, i + scope.len() - 1) == scope) return path.getc(i + scope.len()) - "0";
+      if (path.substr(i, i + scope.len() - 1) == scope)
+        return int'(path.getc(i + scope.len())) - int'("0");
     end
     return 0;
   endfunction
