@@ -238,8 +238,8 @@ module lst_store
   end
 
   // READ COPIES
-  // Each copy holds the four hit banks and tables of the store, written by
-  // the fill stage, and serves its own readers.
+  // Each copy has its own hit RAM and table per buffer and bank, all written
+  // by the fill stage, and serves its own readers.
   logic     [READERS-1:0][1:0] lookup_need;
   logic     [READERS-1:0]      lookup_grant;
   row_t     [READERS-1:0][1:0] lookup_row;

@@ -329,7 +329,8 @@ module lst_store_fv
   // PART 2 + 3r the order check and request queues of reader r, and
   // PART 3 + 3r + p the chains of reader r in bank p. Each part assumes
   // every other part one cycle earlier, so the parts together make the same
-  // 1-induction.
+  // 1-induction. The turn bounds need no other property and are proved with
+  // PART 0 and every other assertion removed.
   localparam int unsigned PARTS = 1 + 3 * READERS;
 
   logic [PARTS-1:0] part_ok;
