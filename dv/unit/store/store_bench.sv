@@ -487,6 +487,27 @@ module store_bench
     end
   end
 
+  // Cycles in which two copies of one bank read together
+  logic   [COPIES-1:0][1:0] copy_read;
+  longint                   shared_reads;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy_read
+    assign copy_read[c] = u_dut.g_copy[c].read_en;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shared_reads <= 0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        int reading;
+        reading = 0;
+        for (int c = 0; c < COPIES; c++) reading += int'(copy_read[c][p]);
+        if (reading >= 2) shared_reads <= shared_reads + 1;
+      end
+    end
+  end
+
   // SEED LIST CHECK
   logic     seed_check_q;
   lst_hit_t seed_expect_q;
@@ -1032,6 +1053,10 @@ module store_bench
 
     idle_cycles(5);
     $display("%s: %0d hits checked in %0d requests", NAME, checked_hits, checked_requests);
+    if (COPIES > 1) begin
+      $display("%s: two copies of one bank read together in %0d bank cycles", NAME, shared_reads);
+      if (shared_reads == 0) error("no cycle with two copies of one bank reading");
+    end
     $display("%s: %0d scenarios passed, %0d failed", NAME, passed, failed);
     done = 1'b1;
   end
