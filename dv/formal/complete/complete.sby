@@ -3,6 +3,10 @@ engine_a_cut engine
 engine_a_gap engine gap
 engine_b_cut engine
 engine_b_gap engine gap
+engine_a_cut_two_ways engine
+engine_a_gap_two_ways engine gap
+engine_b_cut_two_ways engine
+engine_b_gap_two_ways engine gap
 evseq_head evseq
 evseq_wait evseq
 
@@ -20,6 +24,10 @@ engine_a_cut: read_slang -DSYNTHESIS -DLST_CUT_BOUND=7 -F engine.f --top lst_eng
 engine_a_gap: read_slang -DSYNTHESIS -DLST_GAP_BOUND=8 -F engine.f --top lst_engine_complete_fv -G ENGINE=0
 engine_b_cut: read_slang -DSYNTHESIS -DLST_CUT_BOUND=7 -F engine.f --top lst_engine_complete_fv -G ENGINE=1
 engine_b_gap: read_slang -DSYNTHESIS -DLST_GAP_BOUND=8 -F engine.f --top lst_engine_complete_fv -G ENGINE=1
+engine_a_cut_two_ways: read_slang -DSYNTHESIS -DLST_CUT_BOUND=7 -F engine.f --top lst_engine_complete_fv -G ENGINE=0 -G WAYS=2
+engine_a_gap_two_ways: read_slang -DSYNTHESIS -DLST_GAP_BOUND=8 -F engine.f --top lst_engine_complete_fv -G ENGINE=0 -G WAYS=2
+engine_b_cut_two_ways: read_slang -DSYNTHESIS -DLST_CUT_BOUND=7 -F engine.f --top lst_engine_complete_fv -G ENGINE=1 -G WAYS=2
+engine_b_gap_two_ways: read_slang -DSYNTHESIS -DLST_GAP_BOUND=8 -F engine.f --top lst_engine_complete_fv -G ENGINE=1 -G WAYS=2
 engine: prep -top lst_engine_complete_fv
 # Every product is cut to a free value. That covers any aligned base, seed
 # parameter, projected bin and window outcome, and keeps the multipliers
@@ -52,6 +60,7 @@ evseq: prep -top lst_evseq_complete_fv
 ../../../rtl/engine/lst_expand_hits.sv
 ../../../rtl/engine/lst_expand_trip.sv
 ../../../rtl/engine/lst_expand.sv
+../../../rtl/engine/lst_expand_par.sv
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv

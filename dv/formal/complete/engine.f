@@ -17,6 +17,7 @@ lst_expand_plan.sv
 lst_expand_hits.sv
 lst_expand_trip.sv
 lst_expand.sv
+lst_expand_par.sv
 lst_project_way.sv
 lst_project.sv
 lst_lane.sv

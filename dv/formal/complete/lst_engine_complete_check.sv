@@ -138,7 +138,7 @@ module lst_engine_complete_check
   // Every move is one of these units of work, so an event that never
   // stands still longer than GAP_BOUND cycles ends within this
   assign bound = count_t'(GAP_BOUND + 1) * (count_t'(3) + 2 * count_t'(seed_total) + 8 * roads
-      + 2 * steps + 31 * items + xy_hits + proj_hits);
+      + 2 * steps + 33 * items + xy_hits + proj_hits);
 
   // ASSERTIONS
   a_cut_ends :
