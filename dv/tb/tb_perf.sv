@@ -25,6 +25,8 @@ module tb_perf_evseq
 (
     input logic                      clk,
     input logic                      rst_n,
+    input logic         [LAYERS-1:0] hdr_valid,
+    input tag_t         [LAYERS-1:0] hdr_tag,
     input logic         [LAYERS-1:0] evt_valid,
     input lst_ing_evt_t [LAYERS-1:0] evt,
     input logic                      ev_start,
@@ -89,7 +91,7 @@ module tb_perf_evseq
       running_event = -1;
     end else begin
       for (int j = 0; j < LAYERS; j++) begin
-        if (evt_valid[j] && (evt[j].kind == ING_OPEN)) open_event(evt[j].tag);
+        if (hdr_valid[j]) open_event(hdr_tag[j]);
       end
 
       for (int j = 0; j < LAYERS; j++) begin
@@ -162,12 +164,13 @@ module tb_perf_evseq
       $display("PERF engine %s: start to release mean %0.1f, max %0d cycles over %0d events",
                e == 0 ? "A" : "B", real'(release_sum[e]) / release_events[e], release_max[e],
                release_events[e]);
-      $display({"PERF engine %s: slowest event (tag %0d) start to release %0d cycles, window %0d ",
-                "cycles from its fill to the first header of event k+2"}, e == 0 ? "A" : "B",
-                 events[release_max_event[e]].tag, release_max[e], window_of(release_max_event[e]));
-      $display({"PERF engine %s: narrowest window %0d cycles, least margin from release to the ",
-                "k+2 header %0d cycles, %0d releases at or after it"}, e == 0 ? "A" : "B",
-                 window_min, margin_min, late);
+      $display(
+          "PERF engine %s: slowest event (tag %0d) start to release %0d cycles, window %0d cycles from its fill to the first header of event k+2",
+          e == 0 ? "A" : "B", events[release_max_event[e]].tag, release_max[e], window_of(
+          release_max_event[e]));
+      $display(
+          "PERF engine %s: narrowest window %0d cycles, least margin from release to the k+2 header %0d cycles, %0d releases at or after it",
+          e == 0 ? "A" : "B", window_min, margin_min, late);
     end
     if (wait_events != 0) begin
       $display("PERF fill to start: mean %0.1f, max %0d cycles over %0d events",
@@ -253,9 +256,9 @@ module tb_perf_engine
                ENGINE ? "B" : "A", real'(seeds) / loop_cycles, seeds, loop_cycles);
     end
     if (slowest != 0) begin
-      $display({"PERF engine %s: slowest event %0d cycles: loop %0d, lanes after the loop %0d, ",
-                "projection and drain %0d"}, ENGINE ? "B" : "A", slowest, slowest_loop,
-                 slowest_lanes, slowest_drain);
+      $display(
+          "PERF engine %s: slowest event %0d cycles: loop %0d, lanes after the loop %0d, projection and drain %0d",
+          ENGINE ? "B" : "A", slowest, slowest_loop, slowest_lanes, slowest_drain);
     end
   end
 
@@ -329,14 +332,12 @@ module tb_perf_project
     foreach (triplets[w]) total += triplets[w];
     if (total != 0) begin
       $display(
-          {"PERF engine %s: reads per projected triplet %0.3f (layer %0d), %0.3f (layer %0d), ",
-           "%0.3f (layer %0d) over %0d triplets"}, ENGINE ? "B" : "A", real'(reads[0]) / total,
-            FIRST_LAYER, real'(reads[1]) / total, FIRST_LAYER + 1, real'(reads[2]) / total,
-            FIRST_LAYER + 2, total);
+          "PERF engine %s: reads per projected triplet %0.3f (layer %0d), %0.3f (layer %0d), %0.3f (layer %0d) over %0d triplets",
+          ENGINE ? "B" : "A", real'(reads[0]) / total, FIRST_LAYER, real'(reads[1]) / total,
+          FIRST_LAYER + 1, real'(reads[2]) / total, FIRST_LAYER + 2, total);
       foreach (triplets[w]) begin
-        shares = {
-          shares, $sformatf("%s%0.3f (way %0d)", w == 0 ? "" : ", ", real'(triplets[w]) / total, w)
-        };
+        if (w != 0) shares = {shares, ", "};
+        shares = {shares, $sformatf("%0.3f (way %0d)", real'(triplets[w]) / total, w)};
       end
       $display("PERF engine %s: projected triplets per way %s", ENGINE ? "B" : "A", shares);
     end
@@ -422,6 +423,8 @@ endmodule
 bind lst_evseq tb_perf_evseq u_perf (
     .clk      (clk),
     .rst_n    (rst_n),
+    .hdr_valid(hdr_valid),
+    .hdr_tag  (hdr_tag),
     .evt_valid(evt_valid),
     .evt      (evt),
     .ev_start (ev_start),
