@@ -38,7 +38,7 @@ package lst_pkg;
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -79,7 +79,7 @@ package lst_pkg;
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b0,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -119,7 +119,7 @@ package lst_pkg;
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b0
