@@ -49,7 +49,9 @@ module lst_expand_plan
   localparam int unsigned REQS = 2;  // bin reads per road and layer
   localparam int unsigned SPAN_W = 14;  // signed bin arithmetic
   localparam int unsigned REQ_DEPTH = 4;
-  localparam int unsigned ROAD_DEPTH = 12;  // covers the store round trip at one road per cycle
+  // The round trip through an idle store holds 7 roads at one road per cycle,
+  // and the rest covers a wait for a bank that other readers share
+  localparam int unsigned ROAD_DEPTH = 12;
   localparam int unsigned LAYER_X = 0;
   localparam int unsigned LAYER_Y = 1;
 

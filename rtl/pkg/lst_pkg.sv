@@ -13,6 +13,8 @@ package lst_pkg;
     int unsigned eta_count;
     int unsigned coef_w;
     int unsigned lanes;            // encoder lanes per engine
+    // Two road queue entries pass one road a cycle. More would only let a lane
+    // take seed hits while its expand is behind, and dispatch favours low lanes.
     int unsigned road_fifo_depth;  // pse -> expand, per lane
     int unsigned seed_fifo_depth;  // expand -> project
     int unsigned cand_fifo_depth;  // project -> fit
@@ -33,7 +35,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -53,7 +55,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -74,7 +76,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -94,7 +96,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -114,7 +116,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -135,7 +137,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
