@@ -119,15 +119,15 @@ module tb_expand_par;
         t.last,
         t.none,
         t.hit_s.phi,
-        t.hit_s.z,
+        int'(t.hit_s.z),
         t.hit_x.phi,
-        t.hit_x.z,
+        int'(t.hit_x.z),
         t.hit_y.phi,
-        t.hit_y.z,
-        t.par.curv,
-        t.par.phi0,
-        t.par.z0,
-        t.par.tanl
+        int'(t.hit_y.z),
+        int'(t.par.curv),
+        int'(t.par.phi0),
+        int'(t.par.z0),
+        int'(t.par.tanl)
     );
   endfunction
 
