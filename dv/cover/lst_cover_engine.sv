@@ -14,28 +14,27 @@ module lst_cover_engine #(
     input logic [WAYS-1:0][2:0] proj_rsp_ready
 );
 
+  // WAY ACTIVITY
+  logic [WAYS-1:0] reading;
+  logic [WAYS-1:0] waiting;
+  logic [WAYS-1:0] moving;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    assign reading[w] = ((proj_rsp_valid[w] & proj_rsp_ready[w]) != '0);
+  end
+
+  assign waiting = trip_valid & ~trip_ready;
+  assign moving  = trip_valid & trip_ready;
+
   // COVER POINTS
   c_dispatch_stall :
   cover property (@(posedge clk) disable iff (!rst_n) vector_valid && !noroad && (lane_free == '0));
 
-  // A single way has no other way to overlap with
-  if (WAYS > 1) begin : g_ways
-    logic [WAYS-1:0] reading;
-    logic [WAYS-1:0] waiting;
-    logic [WAYS-1:0] moving;
-
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
-      assign reading[w] = ((proj_rsp_valid[w] & proj_rsp_ready[w]) != '0);
-    end
-
-    assign waiting = trip_valid & ~trip_ready;
-    assign moving  = trip_valid & trip_ready;
-
-    c_two_ways_reading :
-    cover property (@(posedge clk) disable iff (!rst_n) $countones(reading) >= 2);
-    c_way_stalled_other_moves :
-    cover property (@(posedge clk) disable iff (!rst_n) (waiting != '0) && (moving != '0));
-  end
+  // Both need two ways, so they are hit only in builds with P > 1
+  c_two_ways_reading :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(reading) >= 2);
+  c_way_stalled_other_moves :
+  cover property (@(posedge clk) disable iff (!rst_n) (waiting != '0) && (moving != '0));
 
 endmodule
 
