@@ -63,7 +63,7 @@ module lst_top
   logic           [   LAYERS-1:0] window_drop;
   logic           [   LAYERS-1:0] frame_drop;
   logic                           chi_drop;
-  logic           [          1:0] minhit_drop;
+  drop_count_t    [          1:0] minhit_drop;
 
   lst_csr #(
       .CFG       (CFG),

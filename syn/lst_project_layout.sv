@@ -27,7 +27,7 @@ module lst_project_layout
 
     output logic seed_done,
     output cnt_t seed_done_idx,
-    output logic minhit_drop
+    output drop_count_t minhit_drop
 );
 
   lst_project #(

@@ -50,7 +50,7 @@ module lst_csr
     input logic        [LAYERS-1:0] window_drop,
     input logic        [LAYERS-1:0] frame_drop,
     input logic                     chi_drop,
-    input logic        [       1:0] minhit_drop
+    input drop_count_t [       1:0] minhit_drop
 );
 
   localparam int unsigned STAGES = 10;

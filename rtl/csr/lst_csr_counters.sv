@@ -18,7 +18,7 @@ module lst_csr_counters
     input logic        [LAYERS-1:0] window_drop,
     input logic        [LAYERS-1:0] frame_drop,
     input logic                     chi_drop,
-    input logic        [       1:0] minhit_drop
+    input drop_count_t [       1:0] minhit_drop
 );
 
   // Snapshot register indices
@@ -44,12 +44,13 @@ module lst_csr_counters
   localparam int unsigned TOT_SEEDS = 9;
   localparam int unsigned TOT_LOOP = 11;
 
+  localparam int unsigned MINHIT_SUM_W = MINHIT_DROP_W + 1;
+
   logic [31:0] ev_q           [ EV_REGS];
   logic [31:0] tot_q          [TOT_REGS];
   logic [ 2:0] window_count_q;
   logic [ 2:0] frame_count_q;
   logic        chi_count_q;
-  logic [ 1:0] minhit_count_q;
 
   function automatic logic [2:0] count_ones(input logic [LAYERS-1:0] bits);
     logic [2:0] sum;
@@ -65,6 +66,8 @@ module lst_csr_counters
   endfunction
 
   // DROP STROBES
+  logic [MINHIT_SUM_W-1:0] minhit_count_q;  // drops of both engines
+
   // Drop strobes are counted one cycle late to keep the adders short
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +79,7 @@ module lst_csr_counters
       window_count_q <= count_ones(window_drop);
       frame_count_q  <= count_ones(frame_drop);
       chi_count_q    <= chi_drop;
-      minhit_count_q <= 2'(minhit_drop[0]) + 2'(minhit_drop[1]);
+      minhit_count_q <= MINHIT_SUM_W'(minhit_drop[0]) + MINHIT_SUM_W'(minhit_drop[1]);
     end
   end
 

@@ -53,8 +53,8 @@ module lst_engine
     input  logic  out_ready,
     output item_t out,
 
-    // a candidate dropped under the minimum hit count
-    output logic minhit_drop
+    // candidates dropped under the minimum hit count this cycle
+    output drop_count_t minhit_drop
 );
 
   localparam int unsigned LANES = CFG.lanes;

@@ -1,4 +1,4 @@
-// Projection of seeds into the three other layers over P ways, one result a cycle out.
+// Projection of seeds into the three other layers over P ways, one candidate a cycle out.
 module lst_project
   import lst_pkg::*;
 #(
@@ -30,15 +30,15 @@ module lst_project
     output lst_cand_t out,
 
     // a seed hit whose work has left this unit, in the order of its last item
-    output logic seed_done,
-    output cnt_t seed_done_idx,
-    output logic minhit_drop
+    output logic        seed_done,
+    output cnt_t        seed_done_idx,
+    output drop_count_t minhit_drop     // drops this cycle
 );
 
   localparam int unsigned WAYS = CFG.proj_ways;
 
-  if (WAYS < 1) begin : g_bad_size
-    $error("lst_project: needs at least one way");
+  if (WAYS < 1 || WAYS + 1 >= 2 ** MINHIT_DROP_W) begin : g_bad_size
+    $error("lst_project: needs at least one way and a drop count that holds every way");
   end
 
   // WAYS
@@ -48,6 +48,8 @@ module lst_project
   logic      [WAYS-1:0] way_cand;
   logic      [WAYS-1:0] way_drop;
   logic      [WAYS-1:0] way_last;
+  logic      [WAYS-1:0] way_bare;  // a drop or an empty item with no completion
+  logic      [WAYS-1:0] way_req;
 
   // OUTPUT STAGE
   logic      [WAYS-1:0] grant;
@@ -57,6 +59,7 @@ module lst_project
   logic                 stage_cand;
   logic                 stage_drop;
   logic                 stage_last;
+  logic                 stage_drop_out;
   lst_cand_t            stage;
   lst_cand_t            pick;
   logic                 pick_cand;
@@ -94,20 +97,24 @@ module lst_project
   end
 
   // WAY ARBITER
-  // A result without a candidate takes its turn like one, so a way's
-  // completions and drops stay in order with its candidates.
+  // Bare results leave every way at once and never enter the stage, so that
+  // drops do not hold the ways to one result a cycle. A completion takes its
+  // turn like a candidate and stays in order with its way's candidates.
+  assign way_bare = way_valid & ~way_cand & ~way_last;
+  assign way_req  = way_valid & ~way_bare;
+
   if (WAYS > 1) begin : g_arb
     lst_rr_arb #(
         .N(WAYS)
     ) u_arb (
         .clk  (clk),
         .rst_n(rst_n),
-        .req  (way_valid),
+        .req  (way_req),
         .take (stage_load),
         .grant(grant)
     );
   end else begin : g_single
-    assign grant = way_valid;
+    assign grant = way_req;
   end
 
   always_comb begin
@@ -126,8 +133,8 @@ module lst_project
   end
 
   assign stage_load = !stage_valid || out_ready;
-  assign stage_take = stage_load && (way_valid != '0);
-  assign way_ready  = stage_load ? grant : '0;
+  assign stage_take = stage_load && (way_req != '0);
+  assign way_ready  = way_bare | (stage_load ? grant : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,26 +159,33 @@ module lst_project
     if (stage_take) stage <= pick;
   end
 
-  // Items that carry no candidate still wait for out_ready, so that a
-  // completion is reported only in a cycle in which the next stage takes
-  // items.
-  assign out_valid     = stage_valid && stage_cand;
-  assign out           = stage;
-  assign seed_done     = stage_valid && stage_last && out_ready;
-  assign seed_done_idx = stage.seed_idx;
-  assign minhit_drop   = stage_valid && stage_drop && out_ready;
+  // A completion without a candidate still waits for out_ready, so that it
+  // is reported only in a cycle in which the next stage takes items.
+  assign out_valid      = stage_valid && stage_cand;
+  assign out            = stage;
+  assign seed_done      = stage_valid && stage_last && out_ready;
+  assign seed_done_idx  = stage.seed_idx;
+  assign stage_drop_out = stage_valid && stage_drop && out_ready;
+
+  // DROP COUNT
+  always_comb begin
+    minhit_drop = MINHIT_DROP_W'(stage_drop_out);
+    for (int w = 0; w < WAYS; w++) begin
+      minhit_drop = minhit_drop + MINHIT_DROP_W'(way_bare[w] && way_drop[w]);
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_way_ready_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_ready));
+  a_stage_ready_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_ready & ~way_bare));
   a_stage_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     stage_valid && !out_ready |=> stage_valid && $stable(
       {stage, stage_cand, stage_drop, stage_last}
   ));
   a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && minhit_drop));
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && stage_drop_out));
 `endif
 
 endmodule

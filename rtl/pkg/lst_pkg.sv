@@ -196,6 +196,7 @@ package lst_pkg;
   localparam int unsigned FIT_ROW_W = FIT_INPUTS * COEF_W;
   localparam int unsigned APB_AW = 16;
   localparam int unsigned HALT_W = 16;
+  localparam int unsigned MINHIT_DROP_W = 3;  // minimum-hit drops a cycle, up to P + 1
 
   typedef logic [PHI_W-1:0] phi_t;
   typedef logic signed [Z_W-1:0] z_t;
@@ -204,6 +205,7 @@ package lst_pkg;
   typedef logic [ID_W-1:0] hit_id_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [VER_W-1:0] ver_t;
+  typedef logic [MINHIT_DROP_W-1:0] drop_count_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [PAR_W-1:0] par_t;
   typedef logic signed [BASE_W-1:0] base_t;

@@ -261,10 +261,10 @@ module lst_engine_complete_fv
   );
 
   // ENGINE
-  logic      out_valid;
-  lst_item_t out;
-  logic      minhit_drop;
-  ver_t      tab_version;
+  logic        out_valid;
+  lst_item_t   out;
+  drop_count_t minhit_drop;
+  ver_t        tab_version;
 
   lst_engine #(
       .CFG   (CFG),

@@ -76,7 +76,7 @@ module tb_csr;
   logic           [   LAYERS-1:0] window_drop;
   logic           [   LAYERS-1:0] frame_drop;
   logic                           chi_drop;
-  logic           [          1:0] minhit_drop;
+  drop_count_t    [          1:0] minhit_drop;
 
   lst_csr #(
       .CFG(CFG)
@@ -639,12 +639,13 @@ module tb_csr;
       window_drop = 6'($urandom);
       frame_drop  = 6'($urandom) & 6'($urandom);
       chi_drop    = 1'($urandom);
-      minhit_drop = 2'($urandom);
+      // Counts of either engine over the whole port range, mostly above one
+      minhit_drop = {drop_count_t'($urandom), drop_count_t'($urandom)};
       if (stat_valid) count_event(stat);
       exp_tot['h14/4] += $countones(window_drop);
       exp_tot['h18/4] += $countones(frame_drop);
       exp_tot['h1C/4] += int'(chi_drop);
-      exp_tot['h20/4] += $countones(minhit_drop);
+      exp_tot['h20/4] += int'(minhit_drop[0]) + int'(minhit_drop[1]);
     end
     @(negedge clk);
     drive_inputs_idle();
@@ -931,6 +932,17 @@ module tb_csr;
     read_expect(A_STATUS, "after protected command");
   endtask
 
+  // One pair of engine drop counts a cycle, then time for the total to settle
+  task automatic minhit_counts(input int engine_a[$], input int engine_b[$]);
+    foreach (engine_a[i]) begin
+      @(negedge clk);
+      minhit_drop = {drop_count_t'(engine_b[i]), drop_count_t'(engine_a[i])};
+    end
+    @(negedge clk);
+    minhit_drop = '0;
+    repeat (2) @(negedge clk);
+  endtask
+
   task automatic test_counters();
     counter_traffic(400);
     for (int i = 0; i < EV_COUNT; i++) read_expect(A_EV + 4 * i, "snapshot");
@@ -966,6 +978,18 @@ module tb_csr;
     window_drop = '0;
     repeat (2) @(negedge clk);
     read_expect(A_TOT + 'h14, "window total stays saturated");
+
+    // The minimum-hit total adds both engines' counts, exact up to the top
+    @(negedge clk);
+    force u_dut.u_counters.tot_q[8] = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_dut.u_counters.tot_q[8];
+    minhit_counts('{4, 3}, '{5, 0});
+    exp_tot[8] = 32'hFFFF_FFFC;
+    read_expect(A_TOT + 'h20, "minimum-hit total below the top");
+    minhit_counts('{3}, '{2});
+    exp_tot[8] = 32'hFFFF_FFFF;
+    read_expect(A_TOT + 'h20, "minimum-hit total saturates");
   endtask
 
   // An access whose setup phase falls in the last reset cycle and one that

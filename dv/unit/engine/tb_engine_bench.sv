@@ -50,7 +50,7 @@ module tb_engine_bench
   logic                                  out_valid;
   logic                                  out_ready;
   lst_item_t                             out;
-  logic                                  minhit_drop;
+  drop_count_t                           minhit_drop;
 
   // Reader r serves role k and lane i as r = k * LANES + i for X and Y,
   // and way w as r = 2 * LANES + 3 * w + k - 2 for the projection layers
@@ -310,7 +310,7 @@ module tb_engine_bench
         item_cycle.push_back(cycle);
       end
       if (ev_done) done_seen++;
-      if (minhit_drop) minhit_seen++;
+      minhit_seen += int'(minhit_drop);
       if (seed_rd_en && first_read < 0) first_read = cycle;
       if (seed_rd_en) last_read = cycle;
       if (out_valid && out_ready && out.kind == ITEM_END) end_cycle = cycle;

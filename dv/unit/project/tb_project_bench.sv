@@ -36,7 +36,7 @@ module tb_project_bench
   lst_cand_t                    out;
   logic                         seed_done;
   cnt_t                         seed_done_idx;
-  logic                         minhit_drop;
+  drop_count_t                  minhit_drop;
 
   lst_hit_t                     hits          [3] [HITS];
   int                           totals        [3];
@@ -126,6 +126,7 @@ module tb_project_bench
   int        open_cands;
   int        drops_expected;
   int        drops_seen;
+  int        drops_most;  // largest drop count of one cycle
   int        cands_seen;
   int        found_layers;
   int        ties_seen;
@@ -247,11 +248,12 @@ module tb_project_bench
         end
         cands_seen++;
       end
-      if (minhit_drop) begin
-        drops_seen++;
+      if (minhit_drop != '0) begin
+        drops_seen += int'(minhit_drop);
+        if (int'(minhit_drop) > drops_most) drops_most = int'(minhit_drop);
         if (result_first < 0) result_first = cycle;
         result_last = cycle;
-        results++;
+        results += int'(minhit_drop);
       end
       if (seed_done) begin
         int s;
@@ -545,6 +547,57 @@ module tb_project_bench
     rsp_stall = 20;
   endtask
 
+  // Every triplet dropped: empty layers under a minimum of four hits. Seed
+  // hits of twelve triplets each, so that only one item in twelve carries a
+  // completion through the output stage, and every way takes one triplet a
+  // cycle.
+  task automatic full_rate_drops(input string phase, input int seeds);
+    localparam int ITEMS = 12;
+    trip_queue_t streams[WAYS];
+    hit_list_t empty_layers[3];
+    int span;
+    int least;
+    int drops_before;
+    int seen_before;
+    int drops;
+    int modeled;
+    random_tab();
+    tab.min_hits = 3'd4;
+    set_layers(empty_layers);
+    for (int s = 0; s < seeds; s++) begin
+      way_of[s] = s % WAYS;
+      for (int i = 0; i < ITEMS; i++) begin
+        streams[s%WAYS].push_back(random_trip(s, i == ITEMS - 1, 0, 1000));
+      end
+    end
+    valid_percent = 100;
+    ready_percent = 100;
+    accept_first = -1;
+    accepts = 0;
+    drops_before = drops_expected;
+    seen_before = drops_seen;
+    drops_most = 0;
+    send(streams);
+    drain(phase);
+    span = accept_last - accept_first + 1;
+    // The last few triplets of one way may trail those of the others
+    least = (seeds * ITEMS + WAYS - 1) / WAYS;
+    check(accepts == seeds * ITEMS && span <= least + 4, $sformatf(
+          "%s: %0d triplets taken in %0d cycles, at most %0d expected", phase, accepts, span,
+          least + 4));
+    drops = drops_seen - seen_before;
+    modeled = drops_expected - drops_before;
+    check(drops == modeled && modeled == seeds * ITEMS, $sformatf(
+          "%s: %0d drops counted, %0d expected by the model, %0d triplets", phase, drops, modeled,
+          seeds * ITEMS));
+    check(drops_most >= WAYS, $sformatf(
+          "%s: at most %0d drops in one cycle, %0d ways", phase, drops_most, WAYS));
+    $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d drops", ENGINE,
+             WAYS, phase, accepts, span, drops);
+    valid_percent = 70;
+    ready_percent = 70;
+  endtask
+
   initial begin
     trip_queue_t streams[WAYS];
     hit_list_t empty[3];
@@ -639,6 +692,7 @@ module tb_project_bench
 
     full_rate("full_rate_empty", 1'b1, 240);
     full_rate("full_rate_one_hit", 1'b0, 240);
+    full_rate_drops("full_rate_drops", 20);
 
     // Flush in mid-stream, then new work
     random_tab();
