@@ -247,10 +247,12 @@ shipped builds). After coincidence, a seed hit with no road is counted and
 goes no further. Any other seed hit goes with its road vector to the
 lowest-numbered lane whose input register is empty, and the loop stalls
 while every input register is full. A lane handles all roads of its seed
-hit, so that seed hit's triplets keep the order given under Triplets. The
-lanes' triplets enter projection one per cycle, round-robin over the lanes
-that have one ready. Candidates of different seed hits can therefore
-interleave and leave an engine out of seed order.
+hit, so that seed hit's triplets keep the order given under Triplets.
+Projection has P ways (``proj_ways`` in the configuration, 1 in the default
+build and 2 in the minimal one). Lane i feeds way i mod P, and each way
+takes one triplet per cycle, round-robin over its lanes that have one ready.
+Candidates of different seed hits can therefore interleave and leave an
+engine out of seed order.
 
 The loop time of an event (``EV_LOOP_A``, ``EV_LOOP_B``) counts the cycles
 from the one in which the first seed hit is taken by a lane or dropped for
@@ -305,8 +307,10 @@ has read, and pairs adjacent ones into one K/K-1 read, so every occupied bin
 named by a seed hit's roads is read once per seed hit. This does not change
 the triplets or their order. With no store stall, a lane takes one road per
 cycle when each road has one X hit and one Y hit, and forms up to two
-triplets per cycle (one X hit with two consecutive Y hits). It holds its
-store responses back while its 128-hit buffer is full.
+triplets per cycle (one X hit with two consecutive Y hits). Its input
+register takes a seed hit at most every other cycle, so seed hits of a
+single road reach half that road rate in one lane. It holds its store
+responses back while its 128-hit buffer is full.
 
 Each triplet carries
 
@@ -339,6 +343,11 @@ where ``v`` is the hit's phi (as a non-negative value) for j = 0 and 1 and
 its z for j = 2 and 3. ``>>>`` is an arithmetic shift (floor) and ``sat18``
 clamps to -131072 to 131071. The sum is exact.
 
+The lanes send triplets without parameters. Each engine computes them after
+the merge, in its seed-parameter stage (lst_expand_par), one pipeline per
+projection way at one triplet per cycle each, so the multipliers are not
+repeated in every lane.
+
 Projection
 ~~~~~~~~~~
 
@@ -361,8 +370,19 @@ The candidate has 3 hits plus one per projection layer with a hit. A
 candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
 dropped and counted. Its mask has a bit per layer with a hit.
 
+Each projection way has its own reader on each projection layer and works
+through its triplets in the order it took them. Because one lane carries a
+whole seed hit and feeds one way, every triplet of a seed hit passes through
+the same way in the order given under Triplets. The results of the ways
+(a candidate, a candidate dropped under ``min_hits``, or the end of a seed
+hit) leave projection one per cycle, round-robin over the ways that have
+one. A seed hit's work has left projection when the result of its last
+triplet has left.
+
 Within a seed hit, candidates leave the engine in road order, then triplet
-order. Seed hits of different lanes interleave (see Seeding).
+order, for any P. Duplicate removal breaks chi-square ties by this order, so
+the number of ways never changes which duplicate survives. Seed hits of
+different lanes and ways interleave (see Seeding).
 
 Store reads
 ~~~~~~~~~~~
@@ -373,21 +393,33 @@ within a bin. Each layer's processing buffer is split into two banks by bin
 parity, so the two bins of a read are in different banks.
 
 The readers of a layer are the N expand lanes of the engine that uses it as
-a bitmap layer (readers 0 to N-1) and the projection of the other engine
-(reader N). Layers 1, 2, 4 and 5 therefore have N + 1 readers, and layers 3
-and 6 have the other engine's projection only.
+a bitmap layer (readers 0 to N-1) and the P projection ways of the other
+engine (readers N to N+P-1). Layers 1, 2, 4 and 5 therefore have N + P
+readers, and layers 3 and 6 have the other engine's P ways only.
 
-* Each bank has one lookup port for the head and count of its bins, so a
-  bank starts at most one chain per cycle. A read starts in a cycle in which
-  it gets the port of every bank it names. The first port user is picked
-  round-robin among the readers with a read ready to start, and then the
-  lowest-numbered other reader whose read needs only the port left takes
-  that port.
-* Each bank returns one hit per cycle, round-robin between the readers that
-  have a chain in progress and room for the hit. A reader that cannot take
-  a hit loses its turn and never holds the bank.
-* A reader that keeps asking waits at most N cycles for a lookup port and at
-  most N cycles for each bank.
+Each bank of a layer has C read copies, with C per layer given in
+``CONFIG_COPIES``. The fill writes every hit, its next pointer and its head
+and count-1 row into all copies of its bank in the same cycle, so the copies
+always hold the same buffer. Each reader uses one copy: lane i uses copy
+i mod C, and projection way w uses copy C - 1 - (w mod C). What a reader
+sees does not depend on C: its hits and their order are as above, and only
+the cycles in which they arrive change. A copy holds, per buffer and parity
+bank, one 128 x 64 one-port SRAM for hits and next pointers and one 128 x 64
+register file for head and count-1. That is eight macros per copy, so a
+layer's store has 8C macros besides the seed list of layers 3 and 6.
+
+* Each bank copy has one lookup port for the head and count of its bins, so
+  it starts at most one chain per cycle. A read starts in a cycle in which
+  it gets the port of every bank it names on its copy. The first port user
+  is picked round-robin among the copy's readers with a read ready to start,
+  and then the lowest-numbered other reader of the copy whose read needs
+  only the port left takes that port.
+* Each bank copy returns one hit per cycle, round-robin between the copy's
+  readers that have a chain in progress and room for the hit. A reader that
+  cannot take a hit loses its turn and never holds the bank.
+* A reader that keeps asking waits at most R - 1 cycles for a lookup port
+  and at most R - 1 cycles for each bank, with R the number of readers on
+  its copy.
 * A cut discards every read in flight on the buffer.
 
 Which reader is served first never changes the tracks of an event that is
@@ -925,16 +957,20 @@ order of the Fit section.
 Meeting requests
 ----------------
 
-* Several readers of one layer (the lanes of one engine and the other
-  engine's projection) ask for one bank in one cycle. The bank starts one
-  chain and returns one hit per cycle, in the order given under Store
+* Several readers of one bank copy (lanes of one engine and ways of the
+  other engine's projection) ask for it in one cycle. The bank copy starts
+  one chain and returns one hit per cycle, in the order given under Store
   reads. The order is free and does not change the tracks of a complete
   event.
 * A seed hit with roads finds several lanes free: it goes to the
   lowest-numbered one.
-* Several lanes have a triplet ready for projection in one cycle: they are
-  taken round-robin, one per cycle. The interleaving is free because
-  duplicate removal restores the output order.
+* Several lanes of one projection way have a triplet ready in one cycle:
+  the way takes them round-robin, one per cycle.
+* Several projection ways have a result in one cycle: they leave
+  round-robin, one per cycle.
+* In both cases the interleaving of seed hits is free because duplicate
+  removal restores the output order, and the order within a seed hit does
+  not depend on it.
 * Both engines offer a candidate to the fitter in one cycle: they are taken
   alternately. The interleaving is free because duplicate removal restores
   the output order.

@@ -13,6 +13,8 @@ package lst_pkg;
     int unsigned eta_count;
     int unsigned coef_w;
     int unsigned lanes;            // encoder lanes per engine
+    // Two road queue entries pass one road a cycle. More would only let a lane
+    // take seed hits while its expand is behind, and dispatch favours low lanes.
     int unsigned road_fifo_depth;  // pse -> expand, per lane
     int unsigned seed_fifo_depth;  // expand -> project
     int unsigned cand_fifo_depth;  // project -> fit
@@ -33,12 +35,12 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -53,7 +55,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -74,12 +76,12 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b0,
       rz_en: 1'b1,
       dedup_en: 1'b1
@@ -94,7 +96,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -114,12 +116,12 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b0
@@ -135,7 +137,7 @@ package lst_pkg;
       eta_count: 4,
       coef_w: 18,
       lanes: 4,
-      road_fifo_depth: 8,
+      road_fifo_depth: 2,
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
@@ -194,6 +196,7 @@ package lst_pkg;
   localparam int unsigned FIT_ROW_W = FIT_INPUTS * COEF_W;
   localparam int unsigned APB_AW = 16;
   localparam int unsigned HALT_W = 16;
+  localparam int unsigned MINHIT_DROP_W = 3;  // minimum-hit drops a cycle, up to P + 1
 
   typedef logic [PHI_W-1:0] phi_t;
   typedef logic signed [Z_W-1:0] z_t;
@@ -202,6 +205,7 @@ package lst_pkg;
   typedef logic [ID_W-1:0] hit_id_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [VER_W-1:0] ver_t;
+  typedef logic [MINHIT_DROP_W-1:0] drop_count_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [PAR_W-1:0] par_t;
   typedef logic signed [BASE_W-1:0] base_t;
