@@ -1,27 +1,16 @@
 LST_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-LST_RTL := $(abspath $(LST_SYN)/../rtl)
 
 # top is the full-size lst_top, a unit name picks its layout wrapper
 LST_UNIT ?= top
 
 # DESIGN
-# The macro simulation models stay out, the Liberty views stand in for them.
-LST_FILES := $(filter-out macro/%,$(shell grep -Ev '^\s*(#|$$)' $(LST_RTL)/lst.f))
-LST_COMMON := $(filter pkg/% common/%,$(LST_FILES))
-
-LST_UNIT_FILES_align   = engine/lst_shifter.sv engine/lst_align.sv
-LST_UNIT_FILES_coinc   = engine/lst_coinc.sv
-LST_UNIT_FILES_pse     = engine/lst_pse.sv
-LST_UNIT_FILES_expand  = engine/lst_expand_plan.sv engine/lst_expand_hits.sv \
-                         engine/lst_expand_trip.sv engine/lst_expand.sv
-LST_UNIT_FILES_project = engine/lst_project.sv
-LST_UNIT_FILES_store   = store/lst_store_reader.sv store/lst_store.sv
+include $(LST_SYN)/units.mk
 
 export PLATFORM = asap7
 
 ifeq ($(LST_UNIT),top)
 export DESIGN_NAME   = lst_top
-export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(LST_FILES))
+export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(filter-out $(LST_MACRO_MODELS),$(LST_FILES)))
 
 # The top keeps one level of hierarchy per unit for the per-unit report.
 # SYNTH_MINIMUM_KEEP_SIZE is set past any unit so that only these are kept.
@@ -33,7 +22,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 else
 export DESIGN_NAME   = lst_$(LST_UNIT)_layout
 export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(LST_COMMON) $(LST_UNIT_FILES_$(LST_UNIT))) \
-                       $(LST_SYN)/lst_layout_reg.sv $(LST_SYN)/$(DESIGN_NAME).sv
+                       $(addprefix $(LST_SYN)/,$(LST_LAYOUT_FILES) $(DESIGN_NAME).sv)
 endif
 
 export SDC_FILE = $(LST_SYN)/lst.sdc
@@ -60,10 +49,11 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
 # FLOORPLAN AND PLACEMENT
-# Units with wide table ports get a larger outline to give their pins room
-LST_UTILIZATION_coinc   = 30
-LST_UTILIZATION_expand  = 30
-LST_UTILIZATION_project = 30
+# Units that decode the wide tables get a larger outline for their wiring
+LST_UTILIZATION_coinc       = 30
+LST_UTILIZATION_expand      = 30
+LST_UTILIZATION_project_way = 30
+LST_UTILIZATION_project     = 30
 export CORE_UTILIZATION ?= $(or $(LST_UTILIZATION_$(LST_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2

@@ -10,9 +10,9 @@ module lst_coinc_layout
     input logic flush,
 
     // MAP LOAD
-    input logic                  map_write,
-    input logic     [MAP_AW-1:0] map_addr,
-    input lst_map_entry_t        map_data,
+    input logic                        map_write,
+    input logic           [MAP_AW-1:0] map_addr,
+    input lst_map_entry_t              map_data,
 
     input  logic                               in_valid,
     output logic                               in_ready,

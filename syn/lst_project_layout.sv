@@ -1,25 +1,35 @@
-// Layout top of lst_project at the reduced layout size.
+// Layout top of lst_project at the reduced layout size, with tables and bitmaps in flops.
 module lst_project_layout
   import lst_pkg::*;
 #(
-    localparam lst_cfg_t CFG = CFG_LAYOUT
+    localparam lst_cfg_t    CFG       = CFG_LAYOUT,
+    localparam int unsigned WAYS      = CFG.proj_ways,
+    localparam int unsigned WORD_W    = 32,
+    localparam int unsigned TAB_AW    = $clog2(($bits(lst_eng_tab_t) + WORD_W - 1) / WORD_W),
+    localparam int unsigned BITMAP_AW = $clog2(3 * CFG.bin_count / WORD_W)
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush,
-    input lst_eng_tab_t                          tab,
-    input logic         [2:0][CFG.bin_count-1:0] bitmap,
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
 
-    input  logic      in_valid,
-    output logic      in_ready,
-    input  lst_trip_t in,
+    // TABLE AND BITMAP LOAD
+    input logic                 tab_write,
+    input logic [   TAB_AW-1:0] tab_addr,
+    input logic [   WORD_W-1:0] tab_data,
+    input logic                 bitmap_write,
+    input logic [BITMAP_AW-1:0] bitmap_addr,
+    input logic [   WORD_W-1:0] bitmap_data,
 
-    output logic       [2:0] rd_req_valid,
-    input  logic       [2:0] rd_req_ready,
-    output lst_rdreq_t [2:0] rd_req,
-    input  logic       [2:0] rd_rsp_valid,
-    output logic       [2:0] rd_rsp_ready,
-    input  lst_rdrsp_t [2:0] rd_rsp,
+    input  logic      [WAYS-1:0] in_valid,
+    output logic      [WAYS-1:0] in_ready,
+    input  lst_trip_t [WAYS-1:0] in,
+
+    output logic       [WAYS-1:0][2:0] rd_req_valid,
+    input  logic       [WAYS-1:0][2:0] rd_req_ready,
+    output lst_rdreq_t [WAYS-1:0][2:0] rd_req,
+    input  logic       [WAYS-1:0][2:0] rd_rsp_valid,
+    output logic       [WAYS-1:0][2:0] rd_rsp_ready,
+    input  lst_rdrsp_t [WAYS-1:0][2:0] rd_rsp,
 
     output logic      out_valid,
     input  logic      out_ready,
@@ -29,6 +39,25 @@ module lst_project_layout
     output cnt_t seed_done_idx,
     output logic minhit_drop
 );
+
+  lst_eng_tab_t                          tab;
+  logic         [2:0][CFG.bin_count-1:0] bitmap;  // projection layers ascending
+
+  lst_layout_tables #(
+      .BITMAPS(3),
+      .BINS   (CFG.bin_count)
+  ) u_tables (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tab_write   (tab_write),
+      .tab_addr    (tab_addr),
+      .tab_data    (tab_data),
+      .bitmap_write(bitmap_write),
+      .bitmap_addr (bitmap_addr),
+      .bitmap_data (bitmap_data),
+      .tab         (tab),
+      .bitmap      (bitmap)
+  );
 
   lst_project #(
       .CFG(CFG)
