@@ -30,9 +30,9 @@ module lst_expand_layout
     output logic       [1:0] rd_rsp_ready,
     input  lst_rdrsp_t [1:0] rd_rsp,
 
-    output logic      out_valid,
-    input  logic      out_ready,
-    output lst_trip_t out
+    output logic         out_valid,
+    input  logic         out_ready,
+    output lst_triplet_t out
 );
 
   lst_eng_tab_t                          tab;
