@@ -14,7 +14,7 @@ export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(filter-out $(LST_MACRO_MODELS),
 
 # The top keeps one level of hierarchy per unit for the per-unit report.
 # SYNTH_MINIMUM_KEEP_SIZE is set past any unit so that only these are kept.
-export LST_SYNTH_UNITS         = ingest store evseq engine align coinc pse expand project \
+export LST_SYNTH_UNITS         = ingest store evseq engine align coinc pse expand expand_par project \
                                  fit dedup egress csr
 export SYNTH_CANONICALIZE_TCL  = $(LST_SYN)/keep_units.tcl
 export SYNTH_HIERARCHICAL      = 1
