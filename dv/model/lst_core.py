@@ -7,11 +7,11 @@ from lst_regs import LAYERS, MAP_ENTRIES
 # of layers 1 to 6. Lanes, ways and copies show only in the CONFIG registers.
 BUILD_TABLE = {
     #            fit rz dedup  N  P  copies
-    "default":  (1, 1, 1, 4, 1, (2, 2, 1, 2, 2, 1)),
+    "default":  (1, 1, 1, 4, 1, (2, 2, 1, 1, 1, 1)),
     "minimal":  (0, 0, 0, 4, 2, (2, 2, 2, 2, 2, 2)),
-    "no_fit":   (0, 1, 1, 4, 1, (2, 2, 1, 2, 2, 1)),
+    "no_fit":   (0, 1, 1, 4, 1, (2, 2, 1, 1, 1, 1)),
     "no_rz":    (1, 0, 1, 4, 2, (2, 2, 2, 2, 2, 2)),
-    "no_dedup": (1, 1, 0, 4, 1, (2, 2, 1, 2, 2, 1)),
+    "no_dedup": (1, 1, 0, 4, 1, (2, 2, 1, 1, 1, 1)),
 }
 BUILDS = {name: {"name": name, "fit": fit, "rz": rz, "dedup": dedup, "bins": 512,
                  "lanes": lanes, "ways": ways, "copies": copies}
