@@ -373,11 +373,13 @@ dropped and counted. Its mask has a bit per layer with a hit.
 Each projection way has its own reader on each projection layer and works
 through its triplets in the order it took them. Because one lane carries a
 whole seed hit and feeds one way, every triplet of a seed hit passes through
-the same way in the order given under Triplets. The results of the ways
-(a candidate, a candidate dropped under ``min_hits``, or the end of a seed
-hit) leave projection one per cycle, round-robin over the ways that have
-one. A seed hit's work has left projection when the result of its last
-triplet has left.
+the same way in the order given under Triplets. Results that carry a
+candidate or the end of a seed hit leave projection one per cycle,
+round-robin over the ways that have one. A candidate dropped under
+``min_hits`` that does not end its seed hit leaves its way in the cycle it
+is ready, in every way at once, and is counted there, so the drop total can
+grow by up to P + 1 in one cycle. A seed hit's work has left projection when
+the result of its last triplet has left.
 
 Within a seed hit, candidates leave the engine in road order, then triplet
 order, for any P. Duplicate removal breaks chi-square ties by this order, so
@@ -966,8 +968,9 @@ Meeting requests
   lowest-numbered one.
 * Several lanes of one projection way have a triplet ready in one cycle:
   the way takes them round-robin, one per cycle.
-* Several projection ways have a result in one cycle: they leave
-  round-robin, one per cycle.
+* Several projection ways have a candidate or the end of a seed hit in
+  one cycle: they leave round-robin, one per cycle. Drops under
+  ``min_hits`` leave every way at once.
 * In both cases the interleaving of seed hits is free because duplicate
   removal restores the output order, and the order within a seed hit does
   not depend on it.
