@@ -6,6 +6,8 @@ part in it and got only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second review of the
 plan found six more cases. When the engines got encoder lanes, the revised
 plan was reviewed again in the same way and its five cases are R10 to R14.
+The plan for store read copies, one seed-parameter stage per engine and
+projection ways got the same review, and its five cases are R15 to R19.
 The table keeps each fault that held, with its fix and the test or run that
 covers it. The "Covered by" column names the
 make target and test. Where that test is not yet in the suite, the entry says
@@ -221,3 +223,54 @@ so and the known-issues list in the README carries it.
        cut an event.
      - ``make test``: top/sample_2000_spread, which still cuts one of its
        2,000 events and is a known issue.
+   * - R15. With two projection ways, two items of one seed hit that share
+       all their hits could enter both ways together. The way that waits on
+       a busy bank copy would let the second item reach duplicate removal
+       first and win a chi-square tie. Without the fitter every chi-square
+       is 0, so every tie would depend on the other engine's traffic.
+     - high
+     - All items of a seed hit go through one way, in production order, and
+       each way is its own module.
+     - ``make test``: top/seed_duplicates on every build, top_no_rz and
+       top_minimal included (ties inside one seed hit, against the model),
+       project unit test at one and two ways (order inside a seed hit and
+       exact completions with readers stalled at random), the minimal
+       build's sample runs.
+   * - R16. Hits on consecutive cycles into one bin, or into two bins that
+       share a row of the head and count-1 macro, read a row in the cycle
+       the previous hit writes it.
+     - checked, no change
+     - The store writes the table one cycle after its read through the fill
+       stage, and every read copy takes the same write in the same cycle.
+     - ``make formal``: store (fill and read proofs with two read copies),
+       ``make test``: store unit test, top/dense_bin, top/layer_129.
+   * - R17. Dispatch gives a seed hit to the lowest free lane. With lanes 0
+       and 1 on copy 0, a light stretch of the loop would load copy 0 and
+       leave copy 1 idle.
+     - medium
+     - Lanes alternate over the copies from copy 0 and projection ways take
+       the copies from the last one down. The copy count is sized per layer
+       and build on the heaviest events.
+     - ``make test``: store unit test (busy per copy and bank with the top's
+       reader layout), the per-copy busy fractions that the sample runs
+       print.
+   * - R18. The minimal build projects up to 280 triplets of engine A in one
+       event. At about 0.7 to 1.25 reads per triplet and layer, one copy of
+       layer 6 needs 100 to 175 cycles of reads whatever the number of ways.
+     - high
+     - Copies are sized per layer for each build's ways, and the sample runs
+       print the reads per projected triplet and layer.
+     - ``make test``: top_minimal/sample_2000 and
+       top_minimal/sample_2000_spread.
+   * - R19. The seed-parameter stage does not shrink at the layout size, and
+       a projection with several ways or a store with more readers grows
+       past what a 24 GB machine can place.
+     - medium
+     - make pnr places lst_expand_par, one projection way, the whole
+       lst_project at the default P and lst_store at the largest reader
+       count of a shipped build. The layout tops hold wide tables and
+       bitmaps in flops written through a narrow port, so each unit is
+       placed with its real fan-in.
+     - ``make pnr`` (unit list in the README). The unit synthesis of one
+       projection way gives about 78,000 cells, above the size that fits
+       this machine, which the known-issues list carries.
