@@ -652,12 +652,27 @@ Tables and commit
 ~~~~~~~~~~~~~~~~~
 
 Every table register is a shadow. Software writes the shadow and then writes
-``COMMIT``. The commit is pending until it binds to the first event whose
-first header is accepted after the commit write. That event and every later
-one run entirely under the new tables. Its header reports the new table
-version, which is one more than the previous version (mod 256). An event
-is in flight from the acceptance of its first header until its end leaves
-duplicate removal. A commit written while no event is in flight applies at
+``COMMIT``. The commit is pending until it binds. It binds in the first
+cycle after the commit write in which headers open one or more events (take
+a buffer) and the tag of every event opened in that cycle is ahead (by 1 to
+127, mod 256) of the tag owning each buffer at the start of the cycle. A
+free buffer sets no condition. The events opened in that cycle and every
+later one run entirely under the new tables, and their headers report the
+new table version, which is one more than the previous version (mod 256).
+Events opened earlier keep the old version, even when they were opened
+after the commit write.
+
+The rule keeps every layer on a rising version. For example, when every
+layer has taken tag 40 and layer 1 loses event 41 and takes the header of
+42, a commit written next does not bind to 41 when layers 2 to 6 open it,
+because 42 owns the other buffer. Events 41 and 42 keep the old version on
+every layer, and the commit binds to 43. A buffer is freed only after all
+six layers have taken its owner's header, so unless a link resynchronizes
+behind its last tag, the last tag that took each buffer gives the same
+outcome as its owner.
+
+An event is in flight from the acceptance of its first header until its end
+leaves duplicate removal. A commit written while no event is in flight applies at
 once. A pending commit that no header has bound applies in the first cycle
 in which nothing is in flight. The shadow is protected from the commit write
 until every stage has switched, that is until the bound event has reached

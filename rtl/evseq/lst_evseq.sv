@@ -104,7 +104,7 @@ module lst_evseq
   logic   [     EMIT_W-1:0] emit_open_d;
   ver_t                     new_version;
 
-  assign new_version = tab_version + ver_t'(commit_pending);
+  assign new_version = tab_version + ver_t'(commit_bind);
 
   // START
   // Decided on the registered state alone to keep it off the header path.
@@ -158,6 +158,7 @@ module lst_evseq
   logic [LAYERS-1:0]             parity;
   logic [LAYERS-1:0]             same_owner;  // header tag owns its buffer
   logic [LAYERS-1:0]             after_owner;  // buffer free or owned by an older tag
+  logic [LAYERS-1:0]             after_owners;  // ahead of the owners of both buffers
   logic [LAYERS-1:0][LAYERS-1:0] same_tag;  // [i][j]: header j has the tag of header i
   logic [LAYERS-1:0][LAYERS-1:0] after_tag;  // [i][j]: header j is ahead of header i
 
@@ -167,6 +168,8 @@ module lst_evseq
       same_owner[j]  = owned_now[parity[j]] && (owner_q[parity[j]].rec.tag == hdr_tag[j]) &&
           !owner_q[parity[j]].joined[j];
       after_owner[j] = !owned_now[parity[j]] || ahead_of(hdr_tag[j], owner_q[parity[j]].rec.tag);
+      after_owners[j] = (!owned_now[0] || ahead_of(hdr_tag[j], owner_q[0].rec.tag)) &&
+          (!owned_now[1] || ahead_of(hdr_tag[j], owner_q[1].rec.tag));
       for (int i = 0; i < LAYERS; i++) begin
         same_tag[i][j]  = (hdr_tag[i] == hdr_tag[j]);
         after_tag[i][j] = ahead_of(hdr_tag[j], hdr_tag[i]);
@@ -360,7 +363,11 @@ module lst_evseq
   assign rd_flush = ev_cut;
   assign proc_valid = busy_q;
   assign proc_buf = busy_buf_q;
-  assign commit_bind = (take != '0) && commit_pending;
+  // A lost event lets one link open a later tag before the commit and the
+  // others open the lost tag after it. Binding only to tags ahead of both
+  // owners keeps the lost tag on the old version, so no link meets an old
+  // version after a new one.
+  assign commit_bind = commit_pending && (take != '0) && ((take & ~after_owners) == '0);
   // A header taken this cycle opens an event under the old version, so the
   // register block must not apply a commit at once in that cycle
   assign idle = !owner_q[0].owned && !owner_q[1].owned && (count_q == '0) &&
@@ -369,6 +376,15 @@ module lst_evseq
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [1:0][COUNT_W-1:0] live_entries;
+  logic [1:0]              version_ahead;  // owner b has the newer version
+  logic [1:0]              tag_ahead;  // owner b has the newer tag
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      version_ahead[b] = ahead_of(tag_t'(owner_q[b].rec.version), tag_t'(owner_q[1-b].rec.version));
+      tag_ahead[b] = ahead_of(owner_q[b].rec.tag, owner_q[1-b].rec.tag);
+    end
+  end
 
   always_comb begin
     live_entries = '0;
@@ -407,6 +423,9 @@ module lst_evseq
     a_closed_joined :
     assert property (@(posedge clk) disable iff (!rst_n)
       (owner_q[b].closed & ~owner_q[b].joined) == '0);
+    a_version_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q[0].owned && owner_q[1].owned && version_ahead[b] |-> tag_ahead[b]);
   end
 `endif
 

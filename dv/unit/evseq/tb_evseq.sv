@@ -209,6 +209,10 @@ module tb_evseq;
     bit           [LAYERS-1:0] exp_grant;
     bit                        exp_bind;
     bit                        exp_take;  // a header opened a new event
+    event_c                    opened                                                      [     $];
+    bit                        behind_owner;  // an event opened this cycle is not ahead of an owner
+    bit                        owned_before                                                [     2];
+    tag_t                      owner_tag_before                                            [     2];
     bit                        idle_before;  // nothing in flight at the start of the cycle
 
     function new();
@@ -281,12 +285,15 @@ module tb_evseq;
       end
       e           = new();
       e.tag       = t;
-      e.version   = in_tab_version + ver_t'(in_pending);
       e.buf_sel   = t[0];
       e.joined[j] = 1;
       owner[t[0]] = e;
       order.push_back(e);
-      exp_bind = in_pending;
+      opened.push_back(e);
+      for (int b = 0; b < 2; b++) begin
+        ahead = t - owner_tag_before[b];
+        if (owned_before[b] && (ahead == '0 || ahead[TAG_W-1])) behind_owner = 1;
+      end
       exp_take = 1;
       return 1;
     endfunction
@@ -351,6 +358,14 @@ module tb_evseq;
       if (running != null && engine_open == '0) begin
         owner[running.buf_sel] = null;
         running = null;
+      end
+
+      // owners that the events opened in this cycle must be ahead of
+      opened.delete();
+      behind_owner = 0;
+      for (int b = 0; b < 2; b++) begin
+        owned_before[b]     = owner[b] != null;
+        owner_tag_before[b] = (owner[b] != null) ? owner[b].tag : '0;
       end
 
       // words, layer by layer
@@ -441,6 +456,11 @@ module tb_evseq;
         endcase
       end
 
+      // A pending commit binds to the events of this cycle only if all of
+      // them are ahead of both owners
+      exp_bind = in_pending && opened.size() > 0 && !behind_owner;
+      foreach (opened[n]) opened[n].version = in_tab_version + ver_t'(exp_bind);
+
       // table switch, with the versions the buffers hold after all headers
       for (int j = 0; j < LAYERS; j++) begin
         bit load = in_force;
@@ -524,6 +544,7 @@ module tb_evseq;
   int frame_total[LAYERS];
   int clear_total[LAYERS];
   int bind_total;
+  int held_total;  // cycles in which a pending commit did not bind to an opened event
   lst_fill_t layer_fills[LAYERS][$];
   int header_total = 0;  // header words taken from the links
   int accept_total = 0;
@@ -762,6 +783,7 @@ module tb_evseq;
         check(0, $sformatf("idle %0b, expected %0b", idle, model.idle_before && !model.exp_take));
       end
       bind_total += int'(commit_bind);
+      held_total += int'(model.in_pending && model.exp_take && !model.exp_bind);
     end else begin
       model.reset();
     end
@@ -823,6 +845,7 @@ module tb_evseq;
     started_at.delete();
     cut_tags.delete();
     bind_total = 0;
+    held_total = 0;
     for (int j = 0; j < LAYERS; j++) layer_fills[j].delete();
     for (int j = 0; j < LAYERS; j++) begin
       window_total[j] = 0;
@@ -1219,10 +1242,10 @@ module tb_evseq;
     for (int j = 0; j < LAYERS; j++) check(layer_version[j] == v + 1, "commit: applied at once");
   endtask
 
-  // Layer 1 loses event 41 and delivers the header of 42 before a commit,
-  // which then binds to 41 on the other layers. Event 42 had a header before
-  // the commit, so it keeps the old version and every layer must bin its hits
-  // with the old tables.
+  // Layer 1 loses event 41 and delivers the header of 42 before a commit.
+  // The other layers then open 41 behind 42, so the commit waits for 43.
+  // Events 41 and 42 keep the old version and every layer must bin the hits
+  // of 42 with the old tables.
   task automatic test_version_order();
     ver_t v;
     int   kept;
@@ -1242,9 +1265,19 @@ module tb_evseq;
     settle_links(20);
     add_all(43, 2);
     drain();
+    expect_start(41, 0, 1, "version order");
     expect_start(42, 0, 0, "version order");
-    if (find_start(42) >= 0) begin
+    expect_start(43, 0, 0, "version order");
+    if (find_start(41) >= 0 && find_start(42) >= 0 && find_start(43) >= 0) begin
+      check(started[find_start(41)].version == v, "version order: event 41 keeps the old version");
       check(started[find_start(42)].version == v, "version order: event 42 keeps the old version");
+      check(started[find_start(43)].version == v + 1, "version order: event 43 has the new version");
+    end
+    check(bind_total == 1 && held_total == 1, $sformatf(
+          "version order: %0d binds, %0d cycles held", bind_total, held_total));
+    for (int j = 0; j < LAYERS; j++) begin
+      check(layer_version[j] == v + 1, $sformatf(
+            "version order: layer %0d on version %0d", j + 1, layer_version[j]));
     end
     for (int j = 0; j < LAYERS; j++) begin
       kept = 0;
@@ -1347,23 +1380,41 @@ module tb_evseq;
   endtask
 
   // Random streams with lost, spoiled, repeated and corrupted events
-  task automatic test_random(int seed, int events);
+  // With reorder set, now and then one link loses an event and sends the
+  // next one early, the other links' headers come 20 cycles late, and a
+  // commit is requested in between.
+  task automatic test_random(int seed, int events, bit reorder = 0);
     int   checks_before = passed + failed;
     tag_t tag;
     int   base;
+    int   early;  // link that sends the next event early, or -1
+    bit   sent_early[LAYERS];
     void'($urandom(seed));
     clear_observed();
     engine_max = 120;
     emit_delay = 3;
     tag = tag_t'($urandom);
     base = cycle + 5;
+    for (int j = 0; j < LAYERS; j++) sent_early[j] = 0;
     for (int k = 0; k < events + 4; k++) begin
       bit clean = (k >= events);  // closing events cut whatever is left
+      early = (reorder && !clean && $urandom_range(3) == 0) ? $urandom_range(LAYERS - 1) : -1;
+      if (early >= 0 && !sent_early[early]) begin
+        add_event(early, tag + 1, $urandom_range(4), base);
+      end
       for (int j = 0; j < LAYERS; j++) begin
         int   mode = clean ? 99 : $urandom_range(99);
         int   hits = ($urandom_range(49) == 0) ? 130 : $urandom_range(12);
-        int   at = base + $urandom_range(12);
+        int   at = base + $urandom_range(12) + ((early >= 0) ? 20 : 0);
         tag_t htag = tag;
+        if (j == early || sent_early[j]) begin
+          sent_early[j] = (j == early) && !sent_early[j];
+          continue;
+        end
+        // Rejected headers are left out of reordered runs, because a link
+        // that resynchronizes behind its last tag can rejoin an event of an
+        // older table version.
+        if (reorder && (mode inside {[3 : 4], [9 : 10]})) mode = 99;
         if (mode < 3) continue;  // lost on this link
         if (mode < 5) htag = tag ^ tag_t'(1 << $urandom_range(7));
         push(j, make_word(WORD_HEADER, htag, phi_t'($urandom), z_t'($urandom), 26'($urandom)), at);
@@ -1379,6 +1430,14 @@ module tb_evseq;
         if (mode == 10) add_event(j, tag - 3, 2);  // old
         if (mode == 11) push(j, make_word(WORD_TRAILER, tag));  // outside
       end
+      if (early >= 0) begin
+        while (cycle < base + 10) tick();
+        if (!commit_pending && layer_version == {LAYERS{tab_version}}) begin
+          for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(j), phi_t'(50000), 2);
+          request_commit();
+        end
+      end
+
       // a commit now and then, once every layer has caught up
       if (!clean && $urandom_range(9) == 0) begin
         while (link_time[0] > cycle + 40) tick();
@@ -1397,8 +1456,9 @@ module tb_evseq;
     drain(300);
     engine_max = 0;
     emit_delay = 2;
-    $display("random seed %0d: %0d events started, %0d cut in processing, %0d checks", seed,
-             started.size(), cut_tags.size(), passed + failed - checks_before);
+    $display("random seed %0d: %0d events started, %0d cut in processing, %0d commits bound, %0d held behind an opened event, %0d checks",
+             seed, started.size(), cut_tags.size(), bind_total, held_total,
+             passed + failed - checks_before);
     check(started.size() > events / 2, "random: events started");
   endtask
 
@@ -1423,6 +1483,10 @@ module tb_evseq;
 
     if ($test$plusargs("version_order")) begin
       test_version_order();
+      finish_test();
+    end
+    if ($test$plusargs("reorder")) begin
+      test_random(14, 400, 1);
       finish_test();
     end
 
