@@ -59,16 +59,16 @@ module lst_engine
 
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned WAYS = CFG.proj_ways;
-  localparam int unsigned WAY_LANES = (LANES + WAYS - 1) / WAYS;  // lanes merged into one way
+  localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam int unsigned BACKLOG_W = $clog2(CFG.seed_fifo_depth) + 3;  // par stage and seed queue
   localparam int unsigned SEEDS = CFG.hit_count;
   localparam int unsigned SEED_W = $clog2(SEEDS);
   localparam int unsigned GROUP = (SEEDS < 16) ? SEEDS : 16;  // seed hits per prefix group
   localparam int unsigned GROUPS = SEEDS / GROUP;
   localparam int unsigned PREFIX_WAIT = 2;  // cycles from a settled bitmap to the prefix
 
-  if (LANES < WAYS || WAYS < 1 || SEEDS != GROUPS * GROUP) begin : g_bad_size
-    $error("lst_engine: needs a lane per way and a hit count that is a multiple of the prefix group"
-           );
+  if (WAYS < 1 || SEEDS != GROUPS * GROUP) begin : g_bad_size
+    $error("lst_engine: needs a way and a hit count that is a multiple of the prefix group");
   end
 
   typedef enum logic [2:0] {
@@ -148,6 +148,17 @@ module lst_engine
   logic         [          LANES-1:0] lane_out_valid;
   logic         [          LANES-1:0] lane_out_ready;
   lst_triplet_t [          LANES-1:0] lane_out;
+  logic         [          LANES-1:0] lane_take;
+  logic         [          LANES-1:0] lane_bound;  // inside a seed hit on lane_way
+  logic         [          LANES-1:0][WAY_W-1:0] lane_way;
+  logic         [          LANES-1:0][WAY_W-1:0] lane_target;
+  logic         [          WAY_W-1:0] way_pref;
+  logic         [          WAY_W-1:0] pref_next;
+  logic         [          WAY_W-1:0] tie_start;
+  logic                               bind_any;
+  int unsigned                        way_probe;
+  logic         [           WAYS-1:0][BACKLOG_W-1:0] backlog;  // items between merge and project
+  logic         [           WAYS-1:0][LANES-1:0] way_grant;
   logic         [           WAYS-1:0] merge_valid;
   logic         [           WAYS-1:0] merge_ready;
   lst_triplet_t [           WAYS-1:0] merge;
@@ -390,30 +401,70 @@ module lst_engine
     );
   end
 
-  // MERGE
-  // Way w merges lanes w, w + P and so on, item by item. One lane carries
-  // a whole seed hit, so the items of a seed hit keep their order in one
-  // way.
-  for (genvar w = 0; w < WAYS; w++) begin : g_merge
-    logic         [WAY_LANES-1:0] req;
-    logic         [WAY_LANES-1:0] grant;
-    lst_triplet_t [WAY_LANES-1:0] slot;
+  // WAY CHOICE
+  // A lane is bound to a way when the first item of its seed hit is
+  // offered and stays bound until the last one has left, so a seed hit
+  // keeps its production order in one way and an offered item never
+  // moves to another way. An unbound lane goes to the way with the
+  // smallest backlog, ties broken round-robin. The choice is registered and
+  // so lags the backlog by a cycle.
+  assign lane_take = lane_out_valid & lane_out_ready;
 
-    for (genvar j = 0; j < WAY_LANES; j++) begin : g_slot
-      localparam int unsigned LANE = j * WAYS + w;
-      if (LANE < LANES) begin : g_lane
-        assign req[j]               = lane_out_valid[LANE];
-        assign slot[j]              = lane_out[LANE];
-        assign lane_out_ready[LANE] = merge_ready[w] && grant[j];
-      end else begin : g_none
-        assign req[j]  = 1'b0;
-        assign slot[j] = '0;
+  for (genvar i = 0; i < LANES; i++) begin : g_target
+    assign lane_target[i] = lane_bound[i] ? lane_way[i] : way_pref;
+  end
+
+  always_comb begin
+    pref_next = tie_start;
+    for (int k = 1; k < WAYS; k++) begin
+      way_probe = int'(tie_start) + k;
+      if (way_probe >= WAYS) way_probe -= WAYS;
+      if (backlog[way_probe] < backlog[pref_next]) pref_next = WAY_W'(way_probe);
+    end
+  end
+
+  assign bind_any = (lane_out_valid & ~lane_bound) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_bound <= '0;
+      lane_way   <= '0;
+      way_pref   <= '0;
+      tie_start  <= '0;
+      backlog    <= '0;
+    end else if (flush) begin
+      lane_bound <= '0;
+      way_pref   <= '0;
+      tie_start  <= '0;
+      backlog    <= '0;
+    end else begin
+      for (int i = 0; i < LANES; i++) begin
+        if (lane_out_valid[i]) begin
+          lane_bound[i] <= !(lane_take[i] && lane_out[i].last);
+          lane_way[i]   <= lane_target[i];
+        end
       end
+      for (int w = 0; w < WAYS; w++) begin
+        backlog[w] <= backlog[w] + BACKLOG_W'(merge_valid[w] && merge_ready[w])
+            - BACKLOG_W'(trip_valid[w] && trip_ready[w]);
+      end
+      way_pref <= pref_next;
+      if (bind_any) tie_start <= (int'(way_pref) + 1 == WAYS) ? '0 : way_pref + 1'b1;
+    end
+  end
+
+  // MERGE
+  for (genvar w = 0; w < WAYS; w++) begin : g_merge
+    logic [LANES-1:0] req;
+    logic [LANES-1:0] grant;
+
+    for (genvar i = 0; i < LANES; i++) begin : g_req
+      assign req[i] = lane_out_valid[i] && (int'(lane_target[i]) == w);
     end
 
-    if (WAY_LANES > 1) begin : g_arb
+    if (LANES > 1) begin : g_arb
       lst_rr_arb #(
-          .N(WAY_LANES)
+          .N(LANES)
       ) u_arb (
           .clk  (clk),
           .rst_n(rst_n),
@@ -427,12 +478,18 @@ module lst_engine
 
     always_comb begin
       merge[w] = '0;
-      for (int j = 0; j < WAY_LANES; j++) begin
-        if (grant[j]) merge[w] = slot[j];
+      for (int i = 0; i < LANES; i++) begin
+        if (grant[i]) merge[w] = lane_out[i];
       end
     end
 
     assign merge_valid[w] = (req != '0);
+    assign way_grant[w]   = merge_ready[w] ? grant : '0;
+  end
+
+  always_comb begin
+    lane_out_ready = '0;
+    for (int w = 0; w < WAYS; w++) lane_out_ready |= way_grant[w];
   end
 
   // SEED PARAMETERS
@@ -657,6 +714,9 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_take |-> coinc_ctx.seed.seed_idx < seed_total);
   for (genvar w = 0; w < WAYS; w++) begin : g_merge_check
+    a_backlog_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      backlog[w] != '1 && !(backlog[w] == '0 && trip_valid[w] && trip_ready[w]));
     a_merge_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_merge[w].grant));
     a_merge_held :
