@@ -496,7 +496,7 @@ module lst_engine
   lst_expand_par #(
       .CFG (CFG),
       .WAYS(WAYS)
-  ) u_par (
+  ) u_expand_par (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
