@@ -249,8 +249,12 @@ lowest-numbered lane whose input register is empty, and the loop stalls
 while every input register is full. A lane handles all roads of its seed
 hit, so that seed hit's triplets keep the order given under Triplets.
 Projection has P ways (``proj_ways`` in the configuration, 1 in the default
-build and 2 in the minimal one). Lane i feeds way i mod P, and each way
-takes one triplet per cycle, round-robin over its lanes that have one ready.
+build and 4 in the minimal one). When the first item of a seed hit is
+offered by its lane, the lane is bound to the way with the fewest items
+between the merge and projection (round-robin among equal ones, decided on
+the previous cycle's counts). It stays bound until the seed hit's last item
+is taken. Each way takes one triplet per cycle, round-robin over the lanes
+bound to it that have one ready.
 Candidates of different seed hits can therefore interleave and leave an
 engine out of seed order.
 
@@ -372,8 +376,8 @@ dropped and counted. Its mask has a bit per layer with a hit.
 
 Each projection way has its own reader on each projection layer and works
 through its triplets in the order it took them. Because one lane carries a
-whole seed hit and feeds one way, every triplet of a seed hit passes through
-the same way in the order given under Triplets. Results that carry a
+whole seed hit and stays bound to one way for it, every triplet of a seed
+hit passes through the same way in the order given under Triplets. Results that carry a
 candidate or the end of a seed hit leave projection one per cycle,
 round-robin over the ways that have one. A candidate dropped under
 ``min_hits`` that does not end its seed hit leaves its way in the cycle it
@@ -981,8 +985,11 @@ Meeting requests
   event.
 * A seed hit with roads finds several lanes free: it goes to the
   lowest-numbered one.
-* Several lanes of one projection way have a triplet ready in one cycle:
-  the way takes them round-robin, one per cycle.
+* Several lanes start a seed hit in one cycle: each is bound to a way by
+  the same backlog counts, so they can share a way. The choice is free
+  because it never splits a seed hit.
+* Several lanes bound to one projection way have a triplet ready in one
+  cycle: the way takes them round-robin, one per cycle.
 * Several projection ways have a candidate or the end of a seed hit in
   one cycle: they leave round-robin, one per cycle. Drops under
   ``min_hits`` leave every way at once.
