@@ -18,6 +18,15 @@ MAX_WAIVERS = 2
 LIVE_ROWS = 30
 RESULT_LINE = re.compile(r"^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$", re.MULTILINE)
 
+
+def known_runs(root):
+    """Runs that dv/known_issues.txt names. make test does not fail on them,
+    so they are left out of every baseline and every mutant run alike."""
+    path = root / "dv" / "known_issues.txt"
+    if not path.is_file():
+        return set()
+    return {line.split()[0] for line in path.read_text().split("\n") if line.strip()}
+
 # Outcomes that pass, that take the row out of the table, and that fail
 ACCEPTED = ("killed", "equivalent", "waived")
 DROPPED = ("not built", "text gone")
@@ -125,6 +134,10 @@ def run_test(work, test, args):
         runs = [r for r in runs if r[0] == only]
         if not runs:
             return "unbuilt", f"no run {only} in {test_dir.relative_to(work)}/runs"
+    known = known_runs(work)
+    runs = [r for r in runs if (name if r[0] == name else f"{name}/{r[0]}") not in known]
+    if not runs:
+        return "unbuilt", f"every run of {test} is a known issue"
 
     for run, plusargs in runs:
         command = [

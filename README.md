@@ -10,12 +10,13 @@ framed per event. An APB4 port holds the tables and counters. The target is
 one 360 MHz clock on ASAP7 with a new event every 216 cycles.
 
 ```
- layer 1..6 AXIS --> lst_ingest x6 --> lst_store x6 (buffer k mod 2 fills)
+ layer 1..6 AXIS --> lst_ingest x6 --> lst_store x6 (buffer k mod 2 fills, C read copies per bank)
                                          |  bitmaps, bin reads, seed lists
                         lst_evseq -------+  (buffer ownership, start, cut, commit)
                                          v
  engine A / B:  seed list -> lst_align -> lst_coinc -> dispatch to 4 lanes:
-                4 x (lst_pse -> [road FIFO] -> lst_expand) -> merge -> [seed FIFO] -> lst_project
+                4 x (lst_pse -> [road FIFO] -> lst_expand) -> merge per way
+                -> lst_expand_par -> P x [seed FIFO] -> lst_project (P ways)
                                          |
                 round-robin --> lst_fit --> lst_dedup --> lst_egress --> track AXIS
  APB4 --> lst_csr (registers, shadow tables, counters) --> every unit
@@ -26,20 +27,27 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
 - Six 64-bit AXI4-Stream hit inputs that never stall, with framing, tag
   checks, a tag window with resynchronization, binning and sector windows.
 - Double-buffered binned hit stores in ASAP7 SRAM and register-file macros,
-  banked by bin parity. Each bank starts one chain and returns one hit per
-  cycle to its readers, the lanes of one engine and the other engine's
-  projection.
+  banked by bin parity. Each bank has C read copies written together by the
+  fill stage, and each copy starts one chain and returns one hit per cycle
+  to its own readers, round-robin.
 - Two seeding engines (A on layers 1 to 3, B on layers 4 to 6) with
   logarithmic-shifter alignment, a programmable OR-AND road map of 64 entries
   for both charges, and four encoder lanes, each a halting priority sequence
   encoder with its own triplet forming (bin reads shared by the roads of a
-  seed hit), R-z filter and seed parameters, ahead of one projection stage.
+  seed hit) and R-z filter. One seed-parameter stage per projection way
+  (lst_expand_par) follows the lane merge, and projection has P ways, each
+  with its own reader per layer. A seed hit is bound to the least loaded way
+  and keeps its order there.
 - A pipelined linearized fit with 64 coefficient sets in two banks, a
   chi-square cut, duplicate removal over three event buffers that restores
   seed order, and an output buffer of 384 rows.
 - Shadow tables that switch per event with an in-band table version.
-- Builds: the default (fitter, R-z filter and duplicate removal) and the
-  minimal (none of the three), chosen by one configuration struct.
+- Builds, each chosen by one configuration struct: the default (fitter,
+  R-z filter and duplicate removal, P = 1, read copies on layers 1 and 2),
+  the minimal (none of the three, P = 4, two copies on every layer), and
+  three that leave out one stage each (no fitter, no R-z filter with P = 4,
+  no duplicate removal). The CONFIG and CONFIG_COPIES registers give the
+  build's enables, lanes, ways and copies, and IP_VERSION gives 1.0.
 
 The specification of the ports, words, arithmetic and registers is
 `doc/interface.rst`. The design review is `doc/design_review.rst`. The C
@@ -55,22 +63,26 @@ make -k -j "$(nproc)" MUTANT_JOBS=4 test coverage formal mutants
 make -s summary
 ```
 
-`make elab` runs alone because it needs about 11 GB of memory. On a clean
-clone, `.ci/run` took 27 minutes (1,617 s) on this 8-core machine, with a
-full-size synthesis running beside it, and `make mutants` finished last.
+On a clean clone, `.ci/run` took 42 minutes (2,509 s) on this 8-core
+machine, with `make mutants` last (21 minutes). lint, elab, test, coverage
+and formal passed in that run, and mutants failed on the two rows named
+under Results, which the runner has passed since.
 
-- `make lint`: Verilator `-Wall` and slang on the default and minimal builds,
-  with the waivers in `rtl/lint.vlt`.
-- `make elab`: Yosys with `read_slang` checks the whole design for latches,
-  combinational loops, undriven and multiply driven nets.
+- `make lint`: Verilator `-Wall` and slang on each of the five builds
+  (default, minimal, no_fit, no_rz, no_dedup), with the waivers in
+  `rtl/lint.vlt`.
+- `make elab`: Yosys with `read_slang` checks the whole design of each build
+  for latches, combinational loops, undriven and multiply driven nets. One
+  build takes about 80 s and 1.4 GB.
 - `make test`: the unit testbenches under `dv/unit` (the engine on ten
   seeds), then the top-level runs under `dv/tb` on the default build and
-  under `dv/tb/minimal` on the minimal build. Each top-level case is
-  generated at test time by the reference model in `dv/model` from a
-  description in `dv/tests/cases`, and the model checks the observed words
-  and counters after the run. The summary prints the budget and target
-  figures of the sample runs. Tests listed in `dv/known_issues.txt` still run
-  and print their result but do not fail the target.
+  under `dv/tb/<build>` on the others (tests top_minimal, top_no_fit,
+  top_no_rz and top_no_dedup). Each top-level case is generated at test
+  time by the reference model in `dv/model` from a description in
+  `dv/tests/cases`, and the model checks the observed words and counters
+  after the run. The summary prints the budget and target figures of the
+  four sample runs. Tests listed in `dv/known_issues.txt` still run and
+  print their result but do not fail the target.
 - `make coverage`: line and branch coverage over every test, collected from
   the same builds and runs as `make test`, with the cover points of
   `dv/cover/lst_cover*.sv`. It fails under 90% or on a missed cover point.
@@ -82,10 +94,17 @@ full-size synthesis running beside it, and `make mutants` finished last.
 
 Outside CI:
 
-- `make pnr`: lst_align, lst_coinc, lst_pse, lst_expand, lst_project and
-  lst_store, one unit at a time through the OpenROAD flow on ASAP7 at 256
-  bins and 64 roads (`CFG_LAYOUT`), because a whole engine is well past
-  40,000 cells.
+- `make pnr`: lst_align, lst_coinc, lst_pse, lst_expand, lst_expand_par,
+  one projection way (lst_project_way), lst_project at the default P and
+  lst_store at the largest reader count of a shipped build, one unit at a
+  time through the OpenROAD flow on ASAP7 at 256 bins and 64 roads
+  (`CFG_LAYOUT`), because a whole engine is well past 40,000 cells. Each
+  layout top (`syn/lst_*_layout.sv`) holds the unit's wide, slowly changing
+  inputs (engine table, map, coefficients, bitmaps) in flops written 32 bits
+  or one entry at a time, as the engine's table register and the store's
+  bitmap flops hold them in the design, so the unit is placed with its real
+  fan-in. `make pnr-unit-<unit>` runs one unit and `make synth-unit-<unit>`
+  only its synthesis and pre-placement timing.
 - `make synth` synthesizes the full-size `lst_top` and reports cells, area
   and worst setup slack per unit. Both use `syn/`.
 
@@ -95,54 +114,120 @@ Python 3 with NumPy, ccache, and the OpenROAD flow scripts for `syn/`.
 ## Results
 
 Each figure names the target that measured it. Targets are those of the
-requirements. The sample runs are top/sample_2000 (2,000 events at 48 hits
+requirements. The sample runs are sample_2000 (2,000 events at 48 hits
 per layer and 20 tracks, links delivering each event within about 130
-cycles of its header) and top/sample_2000_spread (the same events, every
-link spreading each event over the whole 216-cycle period, with skew
-between layers).
+cycles of its header) and sample_2000_spread (the same events, every link
+spreading each event over the whole 216-cycle period, with skew between
+layers). The window of an event runs from its fill to the first header of
+event k+2 on any layer.
 
-| Figure | Target | sample_2000 | sample_2000_spread | Where |
+Default build (top/sample_2000 and top/sample_2000_spread, `make test`):
+
+| Figure | Target | sample_2000 | sample_2000_spread |
+|---|---|---|---|
+| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 99.997% (36,860 of 36,861) | 99.997% |
+| Fake rate | printed | 0.0001 | 0.0001 |
+| Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | 100% |
+| Events cut | none | 0 | 0 |
+| Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 |
+| Start to release, mean / max, engine A | | 124.8 / 166 cycles | 124.8 / 166 cycles |
+| Start to release, mean / max, engine B | | 122.1 / 166 cycles | 122.1 / 166 cycles |
+| Narrowest window, least margin to the k+2 header, A / B | | 300, 132 / 137 cycles | 209, 43 / 45 cycles |
+| Slowest event, A: loop, lanes after the loop, projection and drain | | 62, 62, 42 cycles | same |
+| Slowest event, B: loop, lanes after the loop, projection and drain | | 55, 42, 69 cycles | same |
+| Fill to start, mean / max | | 2.0 / 2 cycles | 2.0 / 2 cycles |
+| Reads per projected triplet, engine A (layers 4, 5, 6) | | 2.14, 1.98, 1.87 | same |
+| Reads per projected triplet, engine B (layers 1, 2, 3) | | 2.48, 2.00, 1.81 | same |
+
+Busy fraction of each store bank copy over the processing cycles (even /
+odd bins, same in both runs): layer 1 copy 0 0.248 / 0.251 and copy 1
+0.367 / 0.371, layer 2 copy 0 0.223 / 0.223 and copy 1 0.313 / 0.313,
+layer 3 0.145 / 0.145, layer 4 0.390 / 0.383, layer 5 0.333 / 0.336,
+layer 6 0.128 / 0.129. With one copy on every layer the spread run cut one
+event (start to release up to 226 cycles), so layers 1 and 2 have two.
+
+Minimal build (no fitter, R-z filter or duplicate removal). Without the
+R-z filter every triplet is projected, up to 280 an event on engine A.
+Each seed hit is bound to the projection way with the smallest backlog
+and its items pass that way in order, at about 2.9 cycles each, because a
+way's reader returns one hit a cycle and a triplet reads about 1.3 to 2.1
+hits per layer. The build misses the period target, as the known-issues
+list says. Figures of the sizing runs, each against the model
+(top_minimal runs with P and C set for the run):
+
+| P, copies on layers 1 to 6 | sample_2000 cut | sample_2000_spread cut | Loop rate A / B | Start to release max A / B (window) |
 |---|---|---|---|---|
-| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 99.997% (36,860 of 36,861) | 99.997% | `make test` |
-| Fake rate | printed | 0.0001 | 0.0001 | `make test` |
-| Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | 100% | `make test` |
-| Events cut | none | 0 | 1 | `make test` |
-| Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 | `make test` |
-| Start to release, mean / max, engine A | | 135.0 / 221 cycles | 135.0 / 217 cycles | `make test` |
-| Start to release, mean / max, engine B | | 137.4 / 217 cycles | 137.4 / 218 cycles | `make test` |
-| Fill to start, mean / max | | 2.0 / 4 cycles | 2.0 / 5 cycles | `make test` |
-| Bank busy fraction, layers 1 to 6 (even / odd bins) | | 0.56/0.56, 0.49/0.48, 0.13/0.13, 0.35/0.35, 0.30/0.30, 0.12/0.12 | same | `make test` |
+| 2, ways by lane, 2 everywhere | 1,211 | 1,423 | 0.990 / 1.000 | 310 / 309 (300) |
+| 2, balanced, 2 everywhere | 606 | 1,074 | 0.986 / 1.000 | 309 / 310 (300) |
+| 4, balanced, 2 everywhere (shipped) | 31 | 260 | 0.991 / 1.000 | 312 / 308 (300), 222 / 220 (209) |
+| 6, balanced, 2 everywhere | 23 | 251 | 0.991 / 1.000 | 312 / 306 (300) |
+| 4, balanced, 3, 3, 2, 3, 3, 2 | 16 | 174 | 0.991 / 1.000 | 312 / 308 (300) |
 
-The minimal build (no fitter, R-z filter or duplicate removal) on the first
-200 events of the sample (top_minimal/sample_200) reaches a loop rate of
-0.987 / 1.000, but without the R-z filter every triplet goes through
-projection at one per cycle. Start to release is 216.6 / 213.9 cycles on
-average (450 / 394 at most), 198 of 200 events are cut, 71.2% of the
-generated tracks are reported and the fake rate is 0.0026 (`make test`).
-On top_minimal/curved_10, 8 of 10 events are cut.
+The shipped minimal build in `make test` (top_minimal/sample_2000 and
+top_minimal/sample_2000_spread) reports 99.96% and 99.45% of the generated
+tracks with fake rates of 0.0027 and 0.0025, and every cut event matches
+the model under its trailer's prefixes. Its slowest event on engine A
+spends 60 cycles in the loop and 247 in the lanes after the loop, held back
+by projection, and each of the four ways takes 0.25 of the triplets. The
+build without the R-z filter has the same projection load and the same
+cuts (top_no_rz/curved_10, top_no_rz/sample_200). The builds without the
+fitter and without duplicate removal pass their runs (curved_10, registers
+and seed_duplicates, which checks ties between candidates of one seed hit).
 
 | Unit figure | Target | Measured | Where |
 |---|---|---|---|
 | Encoder rate, single roads back to back | | 1.000 vectors per cycle | `make test`, pse |
-| Expand, back-to-back roads with one hit per bin | one road per cycle | 1.000 roads per cycle | `make test`, expand |
+| Expand against two lst_store units, back-to-back roads with one hit per bin | one road per cycle | 1.000 roads per cycle | `make test`, expand |
 | Expand, triplets formed per cycle otherwise | up to two | 2.000 | `make test`, expand |
-| Expand, bins read per seed hit | each occupied bin once | 225 reads for 400 named by 8 roads per seed hit | `make test`, expand |
+| Seed-parameter stage, items per cycle and way | one | 1.000, with one way stalled for 200 cycles while the others run | `make test`, expand_par |
+| Projection with every triplet dropped under the minimum hit count, two ways | | 240 triplets in 120 cycles | `make test`, project |
 | Store hits per cycle, one reader alone on alternating banks | | 1.000 | `make test`, store |
 | Egress idle output cycles, back-to-back 20-track events | | 0 | `make test`, egress |
 | Fit, worst parameter error against double precision | one LSB | 0.50 LSB | `make test`, fit |
 | Dedup emission of 128 candidates, header to trailer | | 261 cycles (131 without removal) | `make test`, dedup |
 | Dedup starts delayed, 300 sample-like events at the period | none | 0 | `make test`, dedup |
 
+The road queue of each lane holds two roads. Measured against the real
+store, expand keeps one road per cycle from a queue depth of two, because
+its own plan queue of 12 covers the round trip of 7 roads to an idle store.
+
 Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 
-| Unit | Run | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC |
-|---|---|---|---|---|---|
-| lst_pse | `make pnr-unit-pse` | 1,704 | +981.7 / +1213.2 ps | +3.6 / +15.4 ps | 0 |
-| lst_align | `make pnr-unit-align` | 7,724 | +962.5 / +1275.6 ps | +17.9 / +20.2 ps | 0 |
+| Unit | Run | Cells | Setup slack WC / BC | Hold slack WC / BC | Router DRC | Peak memory |
+|---|---|---|---|---|---|---|
+| lst_pse | `make pnr-unit-pse` | 1,704 | +981.7 / +1213.2 ps | +3.6 / +15.4 ps | 0 | |
+| lst_align | `make pnr-unit-align` | 7,724 | +962.5 / +1275.6 ps | +17.9 / +20.2 ps | 0 | |
+| lst_coinc | `make pnr-unit-coinc` | 23,085 | +1117.7 / +1266.8 ps | +67.0 / +28.1 ps | 0 | 8.5 GB |
+
+The pse and align runs were made with their tables on pins, before the
+layout tops held them in flops. The coinc run holds its map in flops. Its
+first detailed routing was killed for memory by builds running beside it
+after one pass (10,101 violations, then 3,158), and the routing was run
+again from the global route alone, where it reached 0 violations in four
+passes. The flow took 13 minutes up to the global route and 47 minutes
+from there.
+
+Synthesis and pre-placement timing of single units at `CFG_LAYOUT`
+(`make synth-unit-<unit>`, WC corner, no failing endpoint):
+
+| Unit | Cells | Area | Worst setup slack |
+|---|---|---|---|
+| lst_expand with the seed parameters in the lane | 82,124 | 11,633.4 um2 | +1008.2 ps |
+| lst_expand after the move to lst_expand_par | 49,198 | 7,611.3 um2 | +1390.5 ps |
+| lst_expand_par, one way | 27,585 | 3,429.2 um2 | +1138.6 ps |
+| lst_project_way | 78,371 | 10,426.1 um2 | +794.5 ps |
+| lst_project, P = 1 | 80,350 | 10,688.2 um2 | +938.3 ps |
+
+In a projection way the twelve prediction multiplies take about 25,700
+cells and the 12-entry triplet queue about 13,000. The way is above the
+60,000 cells that one layout run fits on this machine, which the
+known-issues list carries.
 
 Full-size synthesis of `lst_top` (`make synth`, default build, ASAP7, WC
-corner at 2.78 ns, before placement, data pins only, reset arcs cut) gives
-these figures per unit. Each unit keeps one level of hierarchy so that the
+corner at 2.78 ns, before placement, data pins only, reset arcs cut) was
+last run on the design before the read copies, the seed-parameter stage,
+the projection ways and the dedup hit tables in RAM, and gave these figures
+per unit. It has not been run on the current design. Each unit keeps one level of hierarchy so that the
 report can name it. The run took 2 hours 3 minutes, nearly all of it in ABC
 mapping one unit after another. It was made on the landed tree except for
 one later edit, which selects a store table slot with a mux instead of a
@@ -192,7 +277,7 @@ bin reads gives +502.5 ps at 76,172 cells.
 Proofs (`make formal`), each at the `CFG_FORMAL` sizes (two lanes, 8
 candidates). The completion proofs cut every multiplier to a free value and
 give the other engine's readers free requests. From the progress bound, an
-uncut event ends within (G + 1)(3 + 2S + 8R + 2Y + 31I + X + P) cycles of its
+uncut event ends within (G + 1)(3 + 2S + 8R + 2Y + 33I + X + P) cycles of its
 start, with G = 8, S seed hits, R roads, Y replay steps, I items into
 projection and X and P the hits returned to the lanes and to projection. The
 emission bound E of the top-level checker is the dedup trailer time at the
@@ -205,11 +290,11 @@ run as concurrent assertions in every top-level run
 |---|---|---|
 | pse | each set road reported exactly once, in ascending order, across halts and stalls | proved, unbounded (abc pdr) |
 | shifter | the shifter equals a behavioral shift | proved, unbounded (abc pdr) |
-| store, fill | buffers, chains, head and count tables and seed list match a shadow copy | proved, unbounded (k-induction, smtbmc bitwuzla) |
-| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers) | proved, unbounded (k-induction, smtbmc bitwuzla), in 10 tasks by reader and bank |
+| store, fill | buffers, chains, head and count tables and seed list of every read copy match a shadow copy (5 readers on 2 copies) | proved, unbounded (k-induction, smtbmc bitwuzla) |
+| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers on 2 copies), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy | proved, unbounded (k-induction, smtbmc bitwuzla), in 11 tasks by reader and bank |
 | dedup, emission | the header leaves 4 cycles after the later end marker, or 2 after the previous trailer, and the trailer 2n + 5 cycles after the header (n + 3 without removal), for every n | proved, unbounded (k-induction, smtbmc yices), both builds |
-| complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B |
-| complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B |
+| complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B, with one and with two projection ways |
+| complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B, with one and with two projection ways |
 | complete, sequencer | a filled or cut head of the queue starts within H = max(B_E, E) cycles, and a filled event within Q(H + 1) - 1, for engines that end within B_E and an emission within E | proved, unbounded (abc pdr), at B_E = 6, E = 3 and at B_E = 3, E = 2 |
 | evseq | the fill buffer and the processing buffer are never the same, with free inputs on six links | proved, unbounded (abc pdr) |
 
@@ -219,22 +304,32 @@ Mutants (`make mutants`, the rows of `dv/mutants/table.tsv`, drawn with
 the runner finds a row again only from these two lines, in any file of the
 row's unit. A row whose drawn line is gone, or whose fault does not build,
 leaves the table, and a full run fails with fewer than 30 live rows. Every
-survivor is given to eqy before a waiver counts. After the expand, engine
-and dedup rewrites five rows left and a second draw added five, so 30 of 35
-rows are live. In the last full run 28 of them were killed, eqy proved m26
-equivalent, and m04 stays waived with its reason because eqy leaves it
-undecided.
+survivor is given to eqy before a waiver counts. As `make test` does, the
+runner leaves out the runs that `dv/known_issues.txt` names, from the
+baseline and from every mutant alike. After the earlier expand, engine and
+dedup rewrites five rows left and a second draw added five, so 30 of 35
+rows are live. The rows on projection now find their lines in
+lst_project_way. In the last full run (`.ci/run`) 26 rows were
+killed, eqy proved m26 equivalent, m04 stays waived with its reason
+because eqy leaves it undecided, and the two sequencer rows m05 and m07
+had no baseline, because their test had gained a run that the known-issues
+list names. With that run left out, the two rows were run again alone and
+both were killed (m05 by the watchdog, m07 by an assertion).
 
 Coverage (`make coverage`) is collected in CI from the builds and runs of
 `make test`, with the cover points of `dv/cover/lst_cover*.sv` bound into
-both top-level builds, and must reach 90% of lines and branches and hit
+every top-level build, and must reach 90% of lines and branches and hit
 every cover point. The exclusions, each printed with its reason, are the
 macro simulation models, the package files and the assertion blocks.
-Over every test it reaches 99.8% of lines (2,204 of 2,208) and 98.8% of
-branches (883 of 894), and every cover point is hit, each encoder lane's
-own. The lines and branches not reached are four `default:` arms of case
-statements, the saturation branches of the expand and fit arithmetic, and
-a dedup loop bound that is constant in both builds.
+Over every test it reaches 99.3% of lines (2,318 of 2,335) and 98.2% of
+branches (938 of 955), and every cover point is hit, each encoder lane's
+own, including both read copies of a bank serving at once, ways of both
+engines reading at once, lanes sharing a way and a way stalled while
+another moves. The store's unreached lines (89.3% of its lines are
+reached) are the two functions that map readers to copies, which run only
+at elaboration. The other lines and branches not reached are `default:` arms of case
+statements, the saturation branches of the expand, seed-parameter and fit
+arithmetic, and a dedup loop bound that is constant in every build.
 
 ## Known issues
 
