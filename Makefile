@@ -64,8 +64,8 @@ lint-%: FORCE
 # Every latch is unintended here. check -assert fails on combinational loops
 # and multiple drivers. read_slang drives an undriven net with x through a
 # buffer, which check takes for a driver, so such buffers are made visible
-# and their nets listed in the log. The builds run one after another,
-# because each needs about 11 GB.
+# and their nets listed in the log. The builds run one after another
+# (about 80 s and 1.4 GB each).
 ELAB_SCRIPT = read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP) -G CFG=lst_pkg::$(CFG_$1); \
   hierarchy -check -top $(TOP); \
   proc; \
