@@ -143,8 +143,9 @@ Busy fraction of each store bank copy over the processing cycles (even /
 odd bins, same in both runs): layer 1 copy 0 0.248 / 0.251 and copy 1
 0.367 / 0.371, layer 2 copy 0 0.223 / 0.223 and copy 1 0.313 / 0.313,
 layer 3 0.145 / 0.145, layer 4 0.390 / 0.383, layer 5 0.333 / 0.336,
-layer 6 0.128 / 0.129. With one copy on every layer the spread run cut one
-event (start to release up to 226 cycles), so layers 1 and 2 have two.
+layer 6 0.128 / 0.129. In a sizing run of the same testbench built by hand
+with one copy on every layer, the spread run cut one event (start to
+release up to 226 cycles), so layers 1 and 2 have two.
 
 Minimal build (no fitter, R-z filter or duplicate removal). Without the
 R-z filter every triplet is projected, up to 280 an event on engine A.
@@ -152,8 +153,10 @@ Each seed hit is bound to the projection way with the smallest backlog
 and its items pass that way in order, at about 2.9 cycles each, because a
 way's reader returns one hit a cycle and a triplet reads about 1.3 to 2.1
 hits per layer. The build misses the period target, as the known-issues
-list says. Figures of the sizing runs, each against the model
-(top_minimal runs with P and C set for the run):
+list says. The sizing runs below were made with the top-level testbench
+built by hand with P and C overridden, outside the make targets, each
+checked against the model. The first row is the design before the ways
+were balanced. The shipped row is also what `make test` gives.
 
 | P, copies on layers 1 to 6 | sample_2000 cut | sample_2000_spread cut | Loop rate A / B | Start to release max A / B (window) |
 |---|---|---|---|---|
