@@ -26,6 +26,10 @@ package lst_pkg;
     bit          dedup_en;
   } lst_cfg_t;
 
+  // Store read copies, layer 6 first
+  localparam logic [LAYERS-1:0][2:0] COPIES_LAYERS_1_2 = {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2};
+  localparam logic [LAYERS-1:0][2:0] COPIES_TWO = {3'd2, 3'd2, 3'd2, 3'd2, 3'd2, 3'd2};
+
   localparam lst_cfg_t CFG_DEFAULT = '{
       bin_count: 512,
       road_count: 128,
@@ -40,92 +44,31 @@ package lst_pkg;
       cand_fifo_depth: 4,
       egress_rows: 384,
       proj_ways: 1,
-      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
+      read_copies: COPIES_LAYERS_1_2,
       fit_en: 1'b1,
       rz_en: 1'b1,
       dedup_en: 1'b1
   };
 
-  localparam lst_cfg_t CFG_MINIMAL = '{
-      bin_count: 512,
-      road_count: 128,
-      window_size: 128,
-      hit_count: 128,
-      cand_count: 128,
-      eta_count: 4,
-      coef_w: 18,
-      lanes: 4,
-      road_fifo_depth: 2,
-      seed_fifo_depth: 8,
-      cand_fifo_depth: 4,
-      egress_rows: 384,
-      proj_ways: 4,
-      read_copies: {3'd2, 3'd2, 3'd2, 3'd2, 3'd2, 3'd2},
-      fit_en: 1'b0,
-      rz_en: 1'b0,
-      dedup_en: 1'b0
-  };
+  // The other shipped builds differ from the default only in these fields
+  function automatic lst_cfg_t build_of(input bit fit_en, input bit rz_en, input bit dedup_en,
+                                        input int unsigned proj_ways,
+                                        input logic [LAYERS-1:0][2:0] read_copies);
+    lst_cfg_t cfg = CFG_DEFAULT;
+    cfg.fit_en      = fit_en;
+    cfg.rz_en       = rz_en;
+    cfg.dedup_en    = dedup_en;
+    cfg.proj_ways   = proj_ways;
+    cfg.read_copies = read_copies;
+    return cfg;
+  endfunction
+
+  localparam lst_cfg_t CFG_MINIMAL = build_of(1'b0, 1'b0, 1'b0, 4, COPIES_TWO);
 
   // Builds that leave out one of the three stages
-  localparam lst_cfg_t CFG_NO_FIT = '{
-      bin_count: 512,
-      road_count: 128,
-      window_size: 128,
-      hit_count: 128,
-      cand_count: 128,
-      eta_count: 4,
-      coef_w: 18,
-      lanes: 4,
-      road_fifo_depth: 2,
-      seed_fifo_depth: 8,
-      cand_fifo_depth: 4,
-      egress_rows: 384,
-      proj_ways: 1,
-      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
-      fit_en: 1'b0,
-      rz_en: 1'b1,
-      dedup_en: 1'b1
-  };
-
-  localparam lst_cfg_t CFG_NO_RZ = '{
-      bin_count: 512,
-      road_count: 128,
-      window_size: 128,
-      hit_count: 128,
-      cand_count: 128,
-      eta_count: 4,
-      coef_w: 18,
-      lanes: 4,
-      road_fifo_depth: 2,
-      seed_fifo_depth: 8,
-      cand_fifo_depth: 4,
-      egress_rows: 384,
-      proj_ways: 4,
-      read_copies: {3'd2, 3'd2, 3'd2, 3'd2, 3'd2, 3'd2},
-      fit_en: 1'b1,
-      rz_en: 1'b0,
-      dedup_en: 1'b1
-  };
-
-  localparam lst_cfg_t CFG_NO_DEDUP = '{
-      bin_count: 512,
-      road_count: 128,
-      window_size: 128,
-      hit_count: 128,
-      cand_count: 128,
-      eta_count: 4,
-      coef_w: 18,
-      lanes: 4,
-      road_fifo_depth: 2,
-      seed_fifo_depth: 8,
-      cand_fifo_depth: 4,
-      egress_rows: 384,
-      proj_ways: 1,
-      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2},
-      fit_en: 1'b1,
-      rz_en: 1'b1,
-      dedup_en: 1'b0
-  };
+  localparam lst_cfg_t CFG_NO_FIT = build_of(1'b0, 1'b1, 1'b1, 1, COPIES_LAYERS_1_2);
+  localparam lst_cfg_t CFG_NO_RZ = build_of(1'b1, 1'b0, 1'b1, 4, COPIES_TWO);
+  localparam lst_cfg_t CFG_NO_DEDUP = build_of(1'b1, 1'b1, 1'b0, 1, COPIES_LAYERS_1_2);
 
   // Unit-by-unit layout runs use this one
   localparam lst_cfg_t CFG_LAYOUT = '{
