@@ -88,6 +88,12 @@ module lst_evseq
     ahead_of = (step != '0) && !step[TAG_W-1];
   endfunction
 
+  function automatic logic version_ahead_of(ver_t later, ver_t earlier);
+    ver_t step;
+    step             = later - earlier;
+    version_ahead_of = (step != '0) && !step[VER_W-1];
+  endfunction
+
   owner_t [            1:0] owner_q;
   owner_t [            1:0] owner_d;
   entry_t [QUEUE_DEPTH-1:0] queue_q;
@@ -102,6 +108,8 @@ module lst_evseq
   logic   [            1:0] engine_open_d;
   logic   [     EMIT_W-1:0] emit_open_q;  // started events not yet emitted, one per dedup buffer
   logic   [     EMIT_W-1:0] emit_open_d;
+  ver_t   [     LAYERS-1:0] layer_version_q;  // version of each layer's last accepted header
+  ver_t   [     LAYERS-1:0] layer_version_d;
   ver_t                     new_version;
 
   assign new_version = tab_version + ver_t'(commit_bind);
@@ -118,6 +126,9 @@ module lst_evseq
   logic         start;
   logic         start_live;
   logic         head_bad;
+  logic         next_cut;   // the head once this cycle's start is done
+  logic         next_buf;
+  logic         head_open;  // that head still owns its buffer and is not filled
 
   assign head = queue_q[0];
   assign engine_left = engine_open_q & ~ev_done;
@@ -127,6 +138,10 @@ module lst_evseq
       (head.cut || (&owner_q[head.buf_sel].closed));
   assign start_live = start && !head.cut;
   assign head_bad = |owner_q[head.buf_sel].rec.bad;
+  assign next_cut = start ? queue_q[1].cut : queue_q[0].cut;
+  assign next_buf = start ? queue_q[1].buf_sel : queue_q[0].buf_sel;
+  assign head_open = (count_q > COUNT_W'(start)) && !next_cut &&
+      !(&owner_q[next_buf].closed);
 
   // RELEASE AND CLOSES
   logic    [1:0]             released;  // both engines done with the buffer
@@ -155,8 +170,14 @@ module lst_evseq
   end
 
   // HEADER COMPARES
+  // A header may not join an event of an older table version than its
+  // layer's last one. A link that resynchronizes behind its last tag can
+  // meet such an event after its layer has loaded the newer tables. The
+  // layer versions here skip forced loads, which is safe because nothing is
+  // owned when one happens.
   logic [LAYERS-1:0]             parity;
   logic [LAYERS-1:0]             same_owner;  // header tag owns its buffer
+  logic [LAYERS-1:0]             older_version;  // owner's version is older than the layer's
   logic [LAYERS-1:0]             after_owner;  // buffer free or owned by an older tag
   logic [LAYERS-1:0]             after_owners;  // ahead of the owners of both buffers
   logic [LAYERS-1:0][LAYERS-1:0] same_tag;  // [i][j]: header j has the tag of header i
@@ -165,8 +186,9 @@ module lst_evseq
   always_comb begin
     for (int j = 0; j < LAYERS; j++) begin
       parity[j] = hdr_tag[j][0];
-      same_owner[j]  = owned_now[parity[j]] && (owner_q[parity[j]].rec.tag == hdr_tag[j]) &&
-          !owner_q[parity[j]].joined[j];
+      older_version[j] = version_ahead_of(layer_version_q[j], owner_q[parity[j]].rec.version);
+      same_owner[j] = owned_now[parity[j]] && (owner_q[parity[j]].rec.tag == hdr_tag[j]) &&
+          !owner_q[parity[j]].joined[j] && !older_version[j];
       after_owner[j] = !owned_now[parity[j]] || ahead_of(hdr_tag[j], owner_q[parity[j]].rec.tag);
       after_owners[j] = (!owned_now[0] || ahead_of(hdr_tag[j], owner_q[0].rec.tag)) &&
           (!owned_now[1] || ahead_of(hdr_tag[j], owner_q[1].rec.tag));
@@ -181,6 +203,11 @@ module lst_evseq
   // Headers are taken in layer order. A header compares with the last
   // header that took its buffer this cycle, or else with the registered
   // owner, so the chain carries single bits only.
+  // While the head waits for a layer, the last place in the queue is kept
+  // for a header that takes the head's buffer. Without it, a full queue
+  // would refuse the only header that can cut the head, and nothing would
+  // start again. The head here is the one left after this cycle's start,
+  // or else the first event opened in this cycle.
   logic [ LAYERS-1:0]              take;
   logic [ LAYERS-1:0]              join_owner;
   logic [ LAYERS-1:0][COUNT_W-1:0] rank;  // takes before this one
@@ -196,10 +223,17 @@ module lst_evseq
   always_comb begin
     logic [LAYERS-1:0] took;
     logic [LAYERS-1:0] room_left;
+    logic              empty;
+    logic              reserved;
+    logic              kept_buf;
     logic              joinable;
     logic              takeable;
+    logic              fits;
     took      = '0;
     room_left = room;
+    empty     = (count_q == COUNT_W'(start));
+    reserved  = head_open;
+    kept_buf  = next_buf;
     taken     = '0;
     for (int j = 0; j < LAYERS; j++) begin
       joinable = same_owner[j];
@@ -210,9 +244,19 @@ module lst_evseq
           takeable = after_tag[i][j];
         end
       end
+      fits          = (reserved && (parity[j] != kept_buf)) ? room_left[1] : room_left[0];
       join_owner[j] = hdr_valid[j] && joinable;
-      took[j]       = hdr_valid[j] && takeable && room_left[0];
-      if (took[j]) room_left = room_left >> 1;
+      took[j]       = hdr_valid[j] && takeable && fits;
+      if (took[j]) begin
+        room_left = room_left >> 1;
+        if (empty) begin
+          empty    = 1'b0;
+          reserved = 1'b1;
+          kept_buf = parity[j];
+        end else if (parity[j] == kept_buf) begin
+          reserved = 1'b0;
+        end
+      end
       rank[j] = taken;
       taken   = taken + COUNT_W'(took[j]);
     end
@@ -325,25 +369,30 @@ module lst_evseq
     for (int b = 0; b < 2; b++) begin
       buf_version[b] = taken_buf[b] ? new_version : owner_q[b].rec.version;
     end
+    for (int j = 0; j < LAYERS; j++) begin
+      layer_version_d[j] = hdr_grant[j] ? buf_version[parity[j]] : layer_version_q[j];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owner_q       <= '0;
-      queue_q       <= '0;
-      count_q       <= '0;
-      busy_q        <= 1'b0;
-      busy_buf_q    <= 1'b0;
-      engine_open_q <= '0;
-      emit_open_q   <= '0;
+      owner_q         <= '0;
+      queue_q         <= '0;
+      count_q         <= '0;
+      busy_q          <= 1'b0;
+      busy_buf_q      <= 1'b0;
+      engine_open_q   <= '0;
+      emit_open_q     <= '0;
+      layer_version_q <= '0;
     end else begin
-      owner_q       <= owner_d;
-      queue_q       <= queue_d;
-      count_q       <= count_d;
-      busy_q        <= busy_d;
-      busy_buf_q    <= busy_buf_d;
-      engine_open_q <= engine_open_d;
-      emit_open_q   <= emit_open_d;
+      owner_q         <= owner_d;
+      queue_q         <= queue_d;
+      count_q         <= count_d;
+      busy_q          <= busy_d;
+      busy_buf_q      <= busy_buf_d;
+      engine_open_q   <= engine_open_d;
+      emit_open_q     <= emit_open_d;
+      layer_version_q <= layer_version_d;
     end
   end
 
@@ -381,7 +430,7 @@ module lst_evseq
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      version_ahead[b] = ahead_of(tag_t'(owner_q[b].rec.version), tag_t'(owner_q[1-b].rec.version));
+      version_ahead[b] = version_ahead_of(owner_q[b].rec.version, owner_q[1-b].rec.version);
       tag_ahead[b] = ahead_of(owner_q[b].rec.tag, owner_q[1-b].rec.tag);
     end
   end
@@ -412,6 +461,9 @@ module lst_evseq
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_start && ev_cut));
   a_cut_drops_proc :
   assert property (@(posedge clk) disable iff (!rst_n) ev_cut |-> !proc_valid);
+  a_full_head_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_q == COUNT_W'(QUEUE_DEPTH) |-> head.cut || (&owner_q[head.buf_sel].closed));
 
   for (genvar b = 0; b < 2; b++) begin : g_owner_check
     a_owner_queued :
@@ -426,6 +478,13 @@ module lst_evseq
     a_version_order :
     assert property (@(posedge clk) disable iff (!rst_n)
       owner_q[0].owned && owner_q[1].owned && version_ahead[b] |-> tag_ahead[b]);
+  end
+
+  for (genvar j = 0; j < LAYERS; j++) begin : g_layer_check
+    a_layer_version_rises :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_grant[j] |-> !version_ahead_of(
+        layer_version_q[j], buf_version[parity[j]]
+    ));
   end
 `endif
 

@@ -16,6 +16,7 @@ module lst_evseq_fv
 );
 
   localparam lst_cfg_t CFG = CFG_FORMAL;
+  localparam int unsigned QUEUE = 4;  // the sequencer's queue of events waiting to start
 
   logic         [LAYERS-1:0] s_tready;
   ver_t         [LAYERS-1:0] layer_version;
@@ -142,6 +143,15 @@ module lst_evseq_fv
   // EVERY STARTED EVENT HAS A DEDUP BUFFER
   always_comb begin
     if (rst_n) assert (emit_owed <= OWED_W'(DEDUP_BUFFERS));
+  end
+
+  // A FULL QUEUE MOVES WITHOUT ANOTHER HEADER
+  // With four events waiting, the oldest is cut or filled, so it starts
+  // once the engines and dedup let it.
+  always_comb begin
+    if (rst_n && (int'(u_evseq.count_q) == QUEUE)) begin
+      assert (u_evseq.queue_q[0].cut || (&u_evseq.owner_q[u_evseq.queue_q[0].buf_sel].closed));
+    end
   end
 
 endmodule

@@ -204,6 +204,11 @@ module tb_evseq;
     lst_evctx_t                exp_ctx;
     bit                        exp_cut;
     bit                        start_due;  // the head starts at the end of this cycle
+    bit                        reserved;  // the last place is kept for the head's buffer
+    bit                        no_head;  // nothing waits after this cycle's start
+    bit                        reserved_buf;
+    int                        reserve_refusals;  // headers refused for the kept place
+    int                        version_refusals;  // headers refused for an older version
 
     // expected outputs of the cycle of the step
     bit           [LAYERS-1:0] exp_grant;
@@ -261,12 +266,25 @@ module tb_evseq;
       return e.closed == '1;
     endfunction
 
+    function bit opened_now(event_c e);
+      foreach (opened[n]) if (opened[n] == e) return 1;
+      return 0;
+    endfunction
+
     // Buffer check of a header that passed the tag check
     function bit judge(int j, tag_t t);
       event_c e = owner[t[0]];
       tag_t   ahead;
+      ver_t   behind;
+      int     waiting;
       if (e != null && e.tag == t) begin
         if (e.joined[j]) return 0;
+        // an event opened in this cycle has the newest version
+        behind = layer_ver[j] - e.version;
+        if (!opened_now(e) && behind != '0 && !behind[VER_W-1]) begin
+          version_refusals++;
+          return 0;
+        end
         e.joined[j] = 1;
         return 1;
       end
@@ -274,7 +292,19 @@ module tb_evseq;
         ahead = t - e.tag;
         if (ahead[TAG_W-1]) return 0;
       end
-      if (order.size() - int'(start_due) >= QUEUE_DEPTH) return 0;
+      waiting = order.size() - int'(start_due);
+      if (waiting >= QUEUE_DEPTH) return 0;
+      if (reserved && t[0] != reserved_buf && waiting >= QUEUE_DEPTH - 1) begin
+        reserve_refusals++;
+        return 0;
+      end
+      if (no_head) begin
+        no_head      = 0;
+        reserved     = 1;
+        reserved_buf = t[0];
+      end else if (t[0] == reserved_buf) begin
+        reserved = 0;
+      end
       if (e != null) begin
         if (e == running) begin
           exp_cut = 1;
@@ -338,6 +368,12 @@ module tb_evseq;
           (head.cut || all_closed(head));
 
       start_due = go;
+      begin
+        event_c next = go ? ((order.size() > 1) ? order[1] : null) : head;
+        no_head = next == null;
+        reserved = next != null && !next.cut && !all_closed(next);
+        reserved_buf = (next != null) ? next.buf_sel : 1'b0;
+      end
 
       // closes of the previous cycle
       for (int j = 0; j < LAYERS; j++) begin
@@ -841,6 +877,8 @@ module tb_evseq;
   endtask
 
   function automatic void clear_observed();
+    model.reserve_refusals = 0;
+    model.version_refusals = 0;
     started.delete();
     started_at.delete();
     cut_tags.delete();
@@ -1294,6 +1332,74 @@ module tb_evseq;
     end
   endtask
 
+  // Layer 1 loses event 50, and only odd tags follow until 56. Event 55
+  // finds three events waiting behind 50, which still owns its buffer, so it
+  // is refused and 56 can take that buffer and cut 50.
+  task automatic test_queue_reserve();
+    clear_observed();
+    add_all(49, 2);
+    drain();
+    clear_observed();
+    for (int j = 1; j < LAYERS; j++) add_event(j, 50, 2);
+    settle_links(10);
+    for (int k = 51; k <= 55; k += 2) begin
+      add_all(tag_t'(k), 2);
+      settle_links(10);
+    end
+    check(started.size() == 0, "queue reserve: nothing starts while 50 waits for layer 1");
+    add_all(56, 2);
+    drain();
+    expect_order('{50, 51, 53, 56}, "queue reserve");
+    expect_start(50, 0, 1, "queue reserve");
+    expect_start(51, 0, 1, "queue reserve");
+    expect_start(53, 0, 0, "queue reserve");
+    expect_start(56, 0, 0, "queue reserve");
+    for (int j = 0; j < LAYERS; j++) begin
+      check(frame_total[j] == 4, $sformatf(
+            "queue reserve: layer %0d drops %0d, expected the 4 words of 55", j + 1, frame_total[j]));
+    end
+  endtask
+
+  // Layer 3 loses the header of 61 and opens 62 under a new table version,
+  // then resynchronizes behind it with 60 and 61. Joining 61 would take the
+  // layer back to the old version, so that header is rejected and 63 cuts 61.
+  task automatic test_resync_version();
+    ver_t v;
+    clear_observed();
+    add_all(60, 2);
+    drain();
+    v = tab_version;
+    clear_observed();
+    for (int j = 0; j < LAYERS; j++) if (j != 2) add_event(j, 61, 2);
+    settle_links(10);
+    for (int j = 0; j < LAYERS; j++) shadow[j] = table_of(phi_t'(100), phi_t'(40000), 2);
+    request_commit();
+    add_all(62, 3);
+    settle_links(10);
+    check(bind_total == 1 && layer_version[2] == v + 1, $sformatf(
+          "resync version: %0d binds, layer 3 on version %0d", bind_total, layer_version[2]));
+    push(2, make_word(WORD_HEADER, 60));
+    add_event(2, 61, 2);
+    settle_links(10);
+    add_all(63, 2);
+    drain();
+    expect_order('{61, 62, 63}, "resync version");
+    expect_start(61, 0, 1, "resync version");
+    expect_start(62, 0, 0, "resync version");
+    expect_start(63, 0, 0, "resync version");
+    if (find_start(61) >= 0 && find_start(62) >= 0 && find_start(63) >= 0) begin
+      check(started[find_start(61)].version == v && started[find_start(62)].version == v + 1 &&
+              started[find_start(63)].version == v + 1, "resync version: versions of 61 to 63");
+    end
+    check(frame_total[2] == 5, $sformatf(
+          "resync version: layer 3 drops %0d, expected header 60 and the 4 words of 61",
+          frame_total[2]));
+    for (int j = 0; j < LAYERS; j++) begin
+      check(layer_version[j] == v + 1, $sformatf(
+            "resync version: layer %0d on version %0d", j + 1, layer_version[j]));
+    end
+  endtask
+
   // Four tags ahead is taken, five is not
   task automatic test_tag_window();
     clear_observed();
@@ -1411,10 +1517,6 @@ module tb_evseq;
           sent_early[j] = (j == early) && !sent_early[j];
           continue;
         end
-        // Rejected headers are left out of reordered runs, because a link
-        // that resynchronizes behind its last tag can rejoin an event of an
-        // older table version.
-        if (reorder && (mode inside {[3 : 4], [9 : 10]})) mode = 99;
         if (mode < 3) continue;  // lost on this link
         if (mode < 5) htag = tag ^ tag_t'(1 << $urandom_range(7));
         push(j, make_word(WORD_HEADER, htag, phi_t'($urandom), z_t'($urandom), 26'($urandom)), at);
@@ -1456,9 +1558,9 @@ module tb_evseq;
     drain(300);
     engine_max = 0;
     emit_delay = 2;
-    $display("random seed %0d: %0d events started, %0d cut in processing, %0d commits bound, %0d held behind an opened event, %0d checks",
-             seed, started.size(), cut_tags.size(), bind_total, held_total,
-             passed + failed - checks_before);
+    $display("random seed %0d: %0d events started, %0d cut in processing, %0d commits bound, %0d held behind an opened event, %0d headers refused for the kept place, %0d for an older version, %0d checks",
+             seed, started.size(), cut_tags.size(), bind_total, held_total, model.reserve_refusals,
+             model.version_refusals, passed + failed - checks_before);
     check(started.size() > events / 2, "random: events started");
   endtask
 
@@ -1483,6 +1585,14 @@ module tb_evseq;
 
     if ($test$plusargs("version_order")) begin
       test_version_order();
+      finish_test();
+    end
+    if ($test$plusargs("queue_reserve")) begin
+      test_queue_reserve();
+      finish_test();
+    end
+    if ($test$plusargs("resync_version")) begin
+      test_resync_version();
       finish_test();
     end
     if ($test$plusargs("reorder")) begin
