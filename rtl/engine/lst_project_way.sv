@@ -42,37 +42,80 @@ module lst_project_way
   localparam int unsigned PAD = SPAN - 1;
   localparam int unsigned EXT_W = CFG.bin_count + 2 * PAD;
   localparam int unsigned EXT_IDX_W = $clog2(EXT_W);
-  localparam int unsigned PROD_W = 2 * COEF_W;
+  localparam int unsigned PROD_W = COEF_W + PAR_W;
   localparam int unsigned ACC_W = PROD_W + 2;
   localparam int unsigned PRED_W = ACC_W - COEF_FRAC;
   localparam int unsigned DIFF_W = PRED_W + 2;
+  localparam int unsigned OFF_W = 20;  // the wider of the two offsets
+  localparam int unsigned ROWS = 2 * PAR_W + 2;  // two products, the offset and a constant
+  localparam int unsigned NEAR_PHI_W = PHI_W + 2;  // predictions as the hit search keeps them
+  localparam int unsigned NEAR_Z_W = Z_W + 2;
+  localparam int unsigned DPHI_W = NEAR_PHI_W + 1;
+  localparam int unsigned DZ_W = NEAR_Z_W + 1;
   localparam int unsigned LOW_W = 12;  // signed first bin of the span once in range
   localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned RESULT_DEPTH = 4;
   localparam int unsigned TRIP_DEPTH = 12;
+  localparam int unsigned FRONT_STAGES = 6;  // items held ahead of the triplet queue
+  localparam int unsigned STORE_DEPTH = 128;
+  localparam int unsigned STORE_AW = $clog2(STORE_DEPTH);
+  localparam int unsigned STORE_WORD_W = 64;
+  localparam int unsigned STORE_WORDS = 4;
+  localparam int unsigned STORE_W = STORE_WORDS * STORE_WORD_W;
   localparam int unsigned SEED_LAYER = ENGINE ? 5 : 2;
   localparam int unsigned X_LAYER = ENGINE ? 3 : 0;
   localparam int unsigned Y_LAYER = ENGINE ? 4 : 1;
   localparam int unsigned PROJ_BASE = ENGINE ? 0 : 3;  // layer index of projection table 0
 
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [ACC_W-1:0] acc_t;
   typedef logic signed [PRED_W-1:0] pred_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [OFF_W-1:0] off_t;
+  typedef logic signed [NEAR_PHI_W-1:0] near_phi_t;
+  typedef logic signed [NEAR_Z_W-1:0] near_z_t;
+  typedef logic signed [DPHI_W-1:0] dphi_t;
+  typedef logic signed [DZ_W-1:0] dz_t;
+
+  // What the pipeline and the join read of an item
+  typedef struct packed {
+    cnt_t seed_idx;
+    logic last;
+    logic none;
+  } item_t;
+
+  // The rest of a triplet, kept in the store from entry to the join
+  typedef struct packed {
+    logic [ROAD_W-1:0] road;
+    bin_t              ka;
+    bin_t              kb;
+    bin_t              kc;
+    lst_par_t          par;
+    hit_id_t [2:0]     id;    // seed, X and Y hit
+    phi_t [2:0]        phi;
+    z_t [2:0]          z;
+  } stored_t;
+
+  // One predicted coordinate before the final add
+  typedef struct packed {
+    logic [PRED_W-1:0] sum;
+    logic [PRED_W-1:0] carry;
+    logic              carry_low;  // carry into the rounding point
+  } part_t;
 
   typedef struct packed {
     logic [SPAN-1:0] occ;
     low_t            low;
-    pred_t           phi;
-    pred_t           z;
+    near_phi_t       phi;
+    near_z_t         z;
   } job_t;
 
   typedef struct packed {
-    logic  empty;  // no bin to read, the layer has no hit
-    logic  last;   // last read of the job
-    pred_t phi;
-    pred_t z;
+    logic      empty;  // no bin to read, the layer has no hit
+    logic      last;   // last read of the job
+    near_phi_t phi;
+    near_z_t   z;
   } track_t;
 
   typedef struct packed {
@@ -80,68 +123,173 @@ module lst_project_way
     lst_hit_t hit;
   } result_t;
 
+  localparam int unsigned STORED_W = $bits(stored_t);
+
+  if (STORE_W < STORED_W || STORE_DEPTH < FRONT_STAGES + TRIP_DEPTH) begin : g_bad_store
+    $error("lst_project_way: the triplet store is too small");
+  end
+
+  // PREDICTION ARITHMETIC
+  // A coordinate is c0 * p0 + c1 * p1 + offset, rounded at COEF_FRAC. Its
+  // Baugh-Wooley rows meet in one carry-save tree with a single final add.
+  // Row bits that pair one sign bit with a non-sign bit are inverted, and
+  // the inversions, the offset sign and the rounding half add up to one
+  // constant row, so the rows sum to the exact value modulo 2^ACC_W. Rows
+  // are written as products so that the completion proofs, which cut every
+  // multiplier to a free value, cut them too.
+  function automatic acc_t product_row(input logic [COEF_W-1:0] coef, input logic [PAR_W-1:0] par,
+                                       input int i);
+    acc_t flip;
+    if (i == PAR_W - 1) flip = acc_t'((longint'(1) << (COEF_W - 1)) - 1) << i;
+    else flip = acc_t'(1) << (i + COEF_W - 1);
+    return ((ACC_W'(coef) * ACC_W'(par[i])) << i) ^ flip;
+  endfunction
+
+  function automatic acc_t constant_row();
+    longint value;
+    value = 2 * ((longint'(1) << (COEF_W - 1)) + (longint'(1) << (PAR_W - 1))
+        - (longint'(1) << (PROD_W - 1)));
+    value = value - (longint'(1) << (COEF_FRAC + OFF_W - 1)) + (longint'(1) << (COEF_FRAC - 1));
+    return acc_t'(value);
+  endfunction
+
+  function automatic part_t carry_save(input coef_t [1:0] coef, input par_t [1:0] par,
+                                       input off_t offset);
+    acc_t  [   ROWS-1:0] rows;
+    int                  count;
+    logic  [COEF_FRAC:0] low;
+    part_t               part;
+
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < PAR_W; i++) rows[p*PAR_W+i] = product_row(coef[p], par[p], i);
+    end
+    rows[ROWS-2] = acc_t'({!offset[OFF_W-1], offset[OFF_W-2:0]}) << COEF_FRAC;
+    rows[ROWS-1] = constant_row();
+
+    // 3:2 steps down to a sum and a carry row
+    count = ROWS;
+    while (count > 2) begin
+      int next;
+      next = 0;
+      for (int g = 0; g + 2 < count; g += 3) begin
+        acc_t x;
+        acc_t y;
+        acc_t z;
+        x = rows[g];
+        y = rows[g+1];
+        z = rows[g+2];
+        rows[next] = x ^ y ^ z;
+        rows[next+1] = ((x & y) | (x & z) | (y & z)) << 1;
+        next += 2;
+      end
+      for (int g = (count / 3) * 3; g < count; g++) begin
+        rows[next] = rows[g];
+        next++;
+      end
+      count = next;
+    end
+
+    low = (COEF_FRAC + 1)'(rows[0][COEF_FRAC-1:0]) + (COEF_FRAC + 1)'(rows[1][COEF_FRAC-1:0]);
+    part.sum = rows[0][ACC_W-1:COEF_FRAC];
+    part.carry = rows[1][ACC_W-1:COEF_FRAC];
+    part.carry_low = low[COEF_FRAC];
+    return part;
+  endfunction
+
+  function automatic pred_t resolve(input part_t part);
+    return pred_t'(part.sum + part.carry + PRED_W'(part.carry_low));
+  endfunction
+
+  // Every hit phi is below 2^PHI_W and so is every window, so a prediction
+  // held inside a signed range of PHI_W + 2 bits keeps each residual that
+  // can pass the window, and one that cannot still fails it. The same holds
+  // for z with Z_W + 2 bits.
+  function automatic pred_t clamp(input pred_t value, input int unsigned width);
+    pred_t high;
+    pred_t low;
+    high = pred_t'((longint'(1) << (width - 1)) - 1);
+    low  = -high - pred_t'(1);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
   // FRONT PIPELINE
-  logic                      front_valid;
-  lst_trip_t                 front_trip;
-  logic                      front_load;
+  logic                          in_take;
+  logic                          front_valid;
+  item_t                         front_item;
+  lst_par_t                      front_par;
+  logic                          front_load;
 
-  logic                      prod_valid;
-  lst_trip_t                 prod_trip;
-  prod_t     [PROJ-1:0][3:0] prod;
-  logic                      prod_load;
+  logic                          prod_valid;
+  item_t                         prod_item;
+  part_t     [    PROJ-1:0][1:0] part;  // phi at index 0, z at 1
+  logic                          prod_load;
 
-  logic                      pred_valid;
-  lst_trip_t                 pred_trip;
-  pred_t     [PROJ-1:0]      pred_phi;
-  pred_t     [PROJ-1:0]      pred_z;
-  logic                      pred_load;
+  logic                          pred_valid;
+  item_t                         pred_item;
+  pred_t     [    PROJ-1:0]      pred_phi;
+  near_z_t   [    PROJ-1:0]      pred_z;
+  logic                          pred_load;
 
-  logic                      diff_valid;
-  lst_trip_t                 diff_trip;
-  diff_t     [PROJ-1:0]      diff_phi;
-  pred_t     [PROJ-1:0]      diff_pred_phi;
-  pred_t     [PROJ-1:0]      diff_pred_z;
-  logic                      diff_load;
+  logic                          diff_valid;
+  item_t                         diff_item;
+  diff_t     [    PROJ-1:0]      diff_phi;
+  near_phi_t [    PROJ-1:0]      diff_near_phi;
+  near_z_t   [    PROJ-1:0]      diff_near_z;
+  logic                          diff_load;
 
-  logic                      low_valid;
-  lst_trip_t                 low_trip;
-  logic      [PROJ-1:0]      low_ok;
-  low_t      [PROJ-1:0]      low_bin;
-  pred_t     [PROJ-1:0]      low_pred_phi;
-  pred_t     [PROJ-1:0]      low_pred_z;
-  logic                      low_load;
+  logic                          low_valid;
+  item_t                         low_item;
+  logic      [    PROJ-1:0]      low_ok;
+  low_t      [    PROJ-1:0]      low_bin;
+  near_phi_t [    PROJ-1:0]      low_near_phi;
+  near_z_t   [    PROJ-1:0]      low_near_z;
+  logic                          low_load;
 
-  logic                      job_valid;
-  lst_trip_t                 job_trip;
-  job_t      [PROJ-1:0]      job;
-  logic                      job_load;
-  logic                      job_push;
+  logic                          job_valid;
+  item_t                         job_item;
+  job_t      [    PROJ-1:0]      job;
+  logic                          job_load;
+  logic                          job_push;
 
-  logic      [PROJ-1:0]      job_q_in_ready;
-  logic                      trip_q_in_ready;
-  logic                      trip_q_valid;
-  lst_trip_t                 trip_q_head;
-  logic                      trip_q_pop;
+  logic      [    PROJ-1:0]      job_q_in_ready;
+  logic                          trip_q_in_ready;
+  logic                          trip_q_valid;
+  item_t                         trip_q_head;
+  logic                          trip_q_pop;
+
+  // TRIPLET STORE
+  logic      [STORE_AW-1:0]      store_wr_ptr;
+  logic      [STORE_AW-1:0]      store_rd_ptr;
+  stored_t                       store_in;
+  logic      [ STORE_W-1:0]      store_wdata;
+  // verilator lint_off UNUSEDSIGNAL
+  // The last macro word is only partly used
+  logic      [ STORE_W-1:0]      store_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+  stored_t                       stored;
 
   // PER LAYER RESULTS
-  logic      [PROJ-1:0]      result_valid;
-  result_t   [PROJ-1:0]      result;
-  logic                      result_pop;
+  logic      [    PROJ-1:0]      result_valid;
+  result_t   [    PROJ-1:0]      result;
+  logic                          result_pop;
 
   // JOIN
-  logic                      join_go;
-  logic                      cand_valid;
-  logic                      cand_emit;
-  logic                      cand_last;
-  logic                      cand_drop;
-  lst_cand_t                 cand;
-  logic                      cand_load;
-  lst_cand_t                 next_cand;
-  logic                      next_drop;
-  logic      [     2:0]      found_count;
+  logic                          join_go;
+  logic                          cand_valid;
+  logic                          cand_emit;
+  logic                          cand_last;
+  logic                          cand_drop;
+  cnt_t                          cand_seed_idx;
+  logic      [    PROJ-1:0]      cand_found;
+  lst_hit_t  [    PROJ-1:0]      cand_hit;
+  logic                          cand_load;
+  logic                          next_drop;
+  logic      [         2:0]      found_count;
 
   // HANDSHAKE
-  assign job_push   = job_valid && trip_q_in_ready && (job_trip.none || (&job_q_in_ready));
+  assign job_push   = job_valid && trip_q_in_ready && (job_item.none || (&job_q_in_ready));
   assign job_load   = !job_valid || job_push;
   assign low_load   = !low_valid || job_load;
   assign diff_load  = !diff_valid || low_load;
@@ -149,6 +297,7 @@ module lst_project_way
   assign prod_load  = !prod_valid || pred_load;
   assign front_load = !front_valid || prod_load;
   assign in_ready   = front_load;
+  assign in_take    = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,33 +325,46 @@ module lst_project_way
   end
 
   always_ff @(posedge clk) begin
-    if (front_load && in_valid) front_trip <= in;
-  end
-
-  // STAGE 1: PRODUCTS
-  always_ff @(posedge clk) begin
-    if (prod_load && front_valid) begin
-      prod_trip <= front_trip;
-      for (int k = 0; k < PROJ; k++) begin
-        prod[k][0] <= prod_t'(tab.proj[k].pred.c_curv) * prod_t'(front_trip.par.curv);
-        prod[k][1] <= prod_t'(tab.proj[k].pred.c_phi0) * prod_t'(front_trip.par.phi0);
-        prod[k][2] <= prod_t'(tab.proj[k].pred.c_z0) * prod_t'(front_trip.par.z0);
-        prod[k][3] <= prod_t'(tab.proj[k].pred.c_tanl) * prod_t'(front_trip.par.tanl);
-      end
+    if (in_take) begin
+      front_item <= '{seed_idx: in.seed_idx, last: in.last, none: in.none};
+      front_par  <= in.par;
     end
   end
 
+  // STAGE 1: CARRY-SAVE SUMS
+  for (genvar k = 0; k < PROJ; k++) begin : g_part
+    lst_pred_t       pred;
+    coef_t     [1:0] phi_coef;
+    coef_t     [1:0] z_coef;
+    par_t      [1:0] phi_par;
+    par_t      [1:0] z_par;
+    part_t           phi_part;
+    part_t           z_part;
+
+    assign pred     = tab.proj[k].pred;
+    assign phi_coef = {pred.c_phi0, pred.c_curv};
+    assign phi_par  = {front_par.phi0, front_par.curv};
+    assign z_coef   = {pred.c_tanl, pred.c_z0};
+    assign z_par    = {front_par.tanl, front_par.z0};
+    assign phi_part = carry_save(phi_coef, phi_par, off_t'(pred.off_phi));
+    assign z_part   = carry_save(z_coef, z_par, off_t'(pred.off_z));
+
+    always_ff @(posedge clk) begin
+      if (prod_load && front_valid) part[k] <= {z_part, phi_part};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_load && front_valid) prod_item <= front_item;
+  end
+
   // STAGE 2: PREDICTED PHI AND Z
-  // The offset joins the sum below the rounding point, which is exact
-  // because its low twelve bits are zero.
   always_ff @(posedge clk) begin
     if (pred_load && prod_valid) begin
-      pred_trip <= prod_trip;
+      pred_item <= prod_item;
       for (int k = 0; k < PROJ; k++) begin
-        pred_phi[k] <= pred_t'((ACC_W'(prod[k][0]) + ACC_W'(prod[k][1]) + ACC_W'(2048)
-            + (ACC_W'(tab.proj[k].pred.off_phi) <<< COEF_FRAC)) >>> COEF_FRAC);
-        pred_z[k] <= pred_t'((ACC_W'(prod[k][2]) + ACC_W'(prod[k][3]) + ACC_W'(2048)
-            + (ACC_W'(tab.proj[k].pred.off_z) <<< COEF_FRAC)) >>> COEF_FRAC);
+        pred_phi[k] <= resolve(part[k][0]);
+        pred_z[k]   <= near_z_t'(clamp(resolve(part[k][1]), NEAR_Z_W));
       end
     end
   end
@@ -210,11 +372,11 @@ module lst_project_way
   // STAGE 3: OFFSET FROM THE LAYER WINDOW
   always_ff @(posedge clk) begin
     if (diff_load && pred_valid) begin
-      diff_trip     <= pred_trip;
-      diff_pred_phi <= pred_phi;
-      diff_pred_z   <= pred_z;
+      diff_item   <= pred_item;
+      diff_near_z <= pred_z;
       for (int k = 0; k < PROJ; k++) begin
         diff_phi[k] <= diff_t'(pred_phi[k]) - diff_t'({1'b0, tab.ing[PROJ_BASE+k].phi_low});
+        diff_near_phi[k] <= near_phi_t'(clamp(pred_phi[k], NEAR_PHI_W));
       end
     end
   end
@@ -222,9 +384,9 @@ module lst_project_way
   // STAGE 4: PREDICTED BIN AND FIRST BIN OF THE SPAN
   always_ff @(posedge clk) begin
     if (low_load && diff_valid) begin
-      low_trip     <= diff_trip;
-      low_pred_phi <= diff_pred_phi;
-      low_pred_z   <= diff_pred_z;
+      low_item     <= diff_item;
+      low_near_phi <= diff_near_phi;
+      low_near_z   <= diff_near_z;
       for (int k = 0; k < PROJ; k++) begin
         diff_t low;
         low = (diff_phi[k] >>> tab.ing[PROJ_BASE+k].shift) - diff_t'(RANGE_MAX);
@@ -236,14 +398,22 @@ module lst_project_way
 
   // STAGE 5: OCCUPIED BINS OF THE SPAN
   for (genvar k = 0; k < PROJ; k++) begin : g_span
-    logic [    EXT_W-1:0] ext;
     logic [EXT_IDX_W-1:0] ext_idx;
     logic [     SPAN-1:0] window;
     logic [     SPAN-1:0] in_range;
 
-    assign ext     = {{PAD{1'b0}}, bitmap[k], {PAD{1'b0}}};
     assign ext_idx = EXT_IDX_W'(low_bin[k] + low_t'(PAD));
-    assign window  = SPAN'(ext >> ext_idx);
+
+    // Largest step first, so that each step keeps only the bits that can
+    // still reach the span. Smallest first costs the unit about 5,000 cells.
+    always_comb begin
+      logic [EXT_W-1:0] shifted;
+      shifted = {{PAD{1'b0}}, bitmap[k], {PAD{1'b0}}};
+      for (int b = EXT_IDX_W - 1; b >= 0; b--) begin
+        if (ext_idx[b]) shifted = shifted >> (1 << b);
+      end
+      window = shifted[SPAN-1:0];
+    end
 
     for (genvar j = 0; j < SPAN; j++) begin : g_range
       localparam int OFFSET = j - RANGE_MAX;
@@ -255,21 +425,21 @@ module lst_project_way
       if (job_load && low_valid) begin
         job[k].occ <= low_ok[k] ? (window & in_range) : '0;
         job[k].low <= low_bin[k];
-        job[k].phi <= low_pred_phi[k];
-        job[k].z   <= low_pred_z[k];
+        job[k].phi <= low_near_phi[k];
+        job[k].z   <= low_near_z[k];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_load && low_valid) job_trip <= low_trip;
+    if (job_load && low_valid) job_item <= low_item;
   end
 
   // TRIPLET QUEUE
   // verilator lint_off PINCONNECTEMPTY
   // No queue in this unit needs its fill level
   lst_fifo #(
-      .T    (lst_trip_t),
+      .T    (item_t),
       .DEPTH(TRIP_DEPTH)
   ) u_trip_q (
       .clk      (clk),
@@ -277,12 +447,59 @@ module lst_project_way
       .flush    (flush),
       .in_valid (job_push),
       .in_ready (trip_q_in_ready),
-      .in_data  (job_trip),
+      .in_data  (job_item),
       .out_valid(trip_q_valid),
       .out_ready(trip_q_pop),
       .out_data (trip_q_head),
       .count    ()
   );
+
+  // TRIPLET STORE
+  // The fields that only the candidate needs wait in register-file macros
+  // from entry to the join, in entry order, which is also the join order.
+  // The join reads them one cycle ahead of the candidate leaving, and the
+  // macro holds its read data until the next read, so they stay put while
+  // out waits.
+  assign store_in = '{
+          road: in.road,
+          ka: in.ka,
+          kb: in.kb,
+          kc: in.kc,
+          par: in.par,
+          id: {in.hit_y.id, in.hit_x.id, in.hit_s.id},
+          phi: {in.hit_y.phi, in.hit_x.phi, in.hit_s.phi},
+          z: {in.hit_y.z, in.hit_x.z, in.hit_s.z}
+      };
+  assign store_wdata = STORE_W'(store_in);
+  assign stored = stored_t'(STORED_W'(store_rdata));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_wr_ptr <= '0;
+      store_rd_ptr <= '0;
+    end else if (flush) begin
+      store_wr_ptr <= '0;
+      store_rd_ptr <= '0;
+    end else begin
+      if (in_take) store_wr_ptr <= store_wr_ptr + 1'b1;
+      if (join_go) store_rd_ptr <= store_rd_ptr + 1'b1;
+    end
+  end
+
+  for (genvar w = 0; w < STORE_WORDS; w++) begin : g_store
+    lst_ram_1r1w #(
+        .WIDTH(STORE_WORD_W),
+        .DEPTH(STORE_DEPTH)
+    ) u_ram (
+        .clk  (clk),
+        .re   (join_go),
+        .raddr(store_rd_ptr),
+        .rdata(store_rdata[w*STORE_WORD_W+:STORE_WORD_W]),
+        .we   (in_take),
+        .waddr(store_wr_ptr),
+        .wdata(store_wdata[w*STORE_WORD_W+:STORE_WORD_W])
+    );
+  end
 
   // LAYER SEARCH
   for (genvar k = 0; k < PROJ; k++) begin : g_layer
@@ -314,23 +531,23 @@ module lst_project_way
     logic                c1_hit_valid;
     logic                c1_fin;
     lst_hit_t            c1_hit;
-    diff_t               c1_dphi;
-    diff_t               c1_dz;
+    dphi_t               c1_dphi;
+    dz_t                 c1_dz;
     logic                c2_valid;
     logic                c2_hit_valid;
     logic                c2_fin;
     lst_hit_t            c2_hit;
-    diff_t               c2_adphi;
+    phi_t                c2_adphi;
     logic                c2_inside;
     logic                best_valid;
     lst_hit_t            best_hit;
-    diff_t               best_adphi;
+    phi_t                best_adphi;
     logic                better;
     logic                result_push;
     logic                result_in_ready;
     result_t             result_in;
-    diff_t               adphi;
-    diff_t               adz;
+    dphi_t               adphi;
+    dz_t                 adz;
 
     lst_fifo #(
         .T    (job_t),
@@ -339,7 +556,7 @@ module lst_project_way
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (flush),
-        .in_valid (job_push && !job_trip.none),
+        .in_valid (job_push && !job_item.none),
         .in_ready (job_q_in_ready[k]),
         .in_data  (job[k]),
         .out_valid(job_q_valid),
@@ -434,15 +651,15 @@ module lst_project_way
         c1_hit_valid <= take_hit;
         c1_fin <= take_empty || (take_hit && rd_rsp[k].last && track.last);
         c1_hit <= rd_rsp[k].hit;
-        c1_dphi <= diff_t'({1'b0, rd_rsp[k].hit.phi}) - diff_t'(track.phi);
-        c1_dz <= diff_t'(rd_rsp[k].hit.z) - diff_t'(track.z);
+        c1_dphi <= dphi_t'({1'b0, rd_rsp[k].hit.phi}) - dphi_t'(track.phi);
+        c1_dz <= dz_t'(rd_rsp[k].hit.z) - dz_t'(track.z);
 
         c2_hit_valid <= c1_hit_valid;
         c2_fin <= c1_fin;
         c2_hit <= c1_hit;
-        c2_adphi <= adphi;
-        c2_inside    <= (adphi <= diff_t'({1'b0, tab.proj[k].win_phi}))
-            && (adz <= diff_t'({1'b0, tab.proj[k].win_z}));
+        c2_adphi <= phi_t'(adphi);  // read only inside the window, where it fits
+        c2_inside    <= (adphi <= dphi_t'({1'b0, tab.proj[k].win_phi}))
+            && (adz <= dz_t'({1'b0, tab.proj[k].win_z}));
       end
       if (pipe_en && c2_valid && better) begin
         best_hit   <= c2_hit;
@@ -450,8 +667,8 @@ module lst_project_way
       end
     end
 
-    assign adphi = c1_dphi[DIFF_W-1] ? -c1_dphi : c1_dphi;
-    assign adz = c1_dz[DIFF_W-1] ? -c1_dz : c1_dz;
+    assign adphi = c1_dphi[DPHI_W-1] ? -c1_dphi : c1_dphi;
+    assign adz = c1_dz[DZ_W-1] ? -c1_dz : c1_dz;
 
     // Hits of one job arrive in bin order, so a tie goes to the lower id
     assign better = c2_hit_valid && c2_inside && (!best_valid || (c2_adphi < best_adphi)
@@ -492,38 +709,7 @@ module lst_project_way
       found_count = found_count + 3'(result[k].found);
     end
     // Every candidate has its three seed hits, so values below 3 never drop
-    next_drop                  = (found_count < tab.min_hits);
-
-    next_cand                  = '0;
-    next_cand.engine           = ENGINE;
-    next_cand.seed_idx         = trip_q_head.seed_idx;
-    next_cand.road             = trip_q_head.road;
-    next_cand.ka               = trip_q_head.ka;
-    next_cand.kb               = trip_q_head.kb;
-    next_cand.kc               = trip_q_head.kc;
-    next_cand.par              = trip_q_head.par;
-
-    next_cand.mask[SEED_LAYER] = 1'b1;
-    next_cand.id[SEED_LAYER]   = trip_q_head.hit_s.id;
-    next_cand.phi[SEED_LAYER]  = trip_q_head.hit_s.phi;
-    next_cand.z[SEED_LAYER]    = trip_q_head.hit_s.z;
-    next_cand.mask[X_LAYER]    = 1'b1;
-    next_cand.id[X_LAYER]      = trip_q_head.hit_x.id;
-    next_cand.phi[X_LAYER]     = trip_q_head.hit_x.phi;
-    next_cand.z[X_LAYER]       = trip_q_head.hit_x.z;
-    next_cand.mask[Y_LAYER]    = 1'b1;
-    next_cand.id[Y_LAYER]      = trip_q_head.hit_y.id;
-    next_cand.phi[Y_LAYER]     = trip_q_head.hit_y.phi;
-    next_cand.z[Y_LAYER]       = trip_q_head.hit_y.z;
-
-    for (int k = 0; k < PROJ; k++) begin
-      if (result[k].found) begin
-        next_cand.mask[PROJ_BASE+k] = 1'b1;
-        next_cand.id[PROJ_BASE+k]   = result[k].hit.id;
-        next_cand.phi[PROJ_BASE+k]  = result[k].hit.phi;
-        next_cand.z[PROJ_BASE+k]    = result[k].hit.z;
-      end
-    end
+    next_drop = (found_count < tab.min_hits);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -546,11 +732,48 @@ module lst_project_way
   end
 
   always_ff @(posedge clk) begin
-    if (cand_load && join_go) cand <= next_cand;
+    if (cand_load && join_go) begin
+      cand_seed_idx <= trip_q_head.seed_idx;
+      for (int k = 0; k < PROJ; k++) begin
+        cand_found[k] <= result[k].found;
+        cand_hit[k]   <= result[k].found ? result[k].hit : '0;
+      end
+    end
+  end
+
+  // CANDIDATE
+  always_comb begin
+    out                  = '0;
+    out.engine           = ENGINE;
+    out.seed_idx         = cand_seed_idx;
+    out.road             = stored.road;
+    out.ka               = stored.ka;
+    out.kb               = stored.kb;
+    out.kc               = stored.kc;
+    out.par              = stored.par;
+
+    out.mask[SEED_LAYER] = 1'b1;
+    out.id[SEED_LAYER]   = stored.id[0];
+    out.phi[SEED_LAYER]  = stored.phi[0];
+    out.z[SEED_LAYER]    = stored.z[0];
+    out.mask[X_LAYER]    = 1'b1;
+    out.id[X_LAYER]      = stored.id[1];
+    out.phi[X_LAYER]     = stored.phi[1];
+    out.z[X_LAYER]       = stored.z[1];
+    out.mask[Y_LAYER]    = 1'b1;
+    out.id[Y_LAYER]      = stored.id[2];
+    out.phi[Y_LAYER]     = stored.phi[2];
+    out.z[Y_LAYER]       = stored.z[2];
+
+    for (int k = 0; k < PROJ; k++) begin
+      out.mask[PROJ_BASE+k] = cand_found[k];
+      out.id[PROJ_BASE+k]   = cand_hit[k].id;
+      out.phi[PROJ_BASE+k]  = cand_hit[k].phi;
+      out.z[PROJ_BASE+k]    = cand_hit[k].z;
+    end
   end
 
   assign out_valid = cand_valid;
-  assign out       = cand;
   assign out_cand  = cand_emit;
   assign out_drop  = cand_drop;
   assign out_last  = cand_last;
@@ -593,6 +816,51 @@ module lst_project_way
     in_valid && !in_ready |=> in_valid && $stable(
       in
   ));
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(STORE_AW'(store_wr_ptr - store_rd_ptr)) <= FRONT_STAGES + TRIP_DEPTH);
+
+  // Predictions against the plain sum of products
+  function automatic pred_t plain_sum(input coef_t c0, input par_t p0, input coef_t c1,
+                                      input par_t p1, input off_t offset);
+    logic signed [ACC_W-1:0] sum;
+    sum = ACC_W'(c0) * ACC_W'(p0) + ACC_W'(c1) * ACC_W'(p1) + ACC_W'(2 ** (COEF_FRAC - 1))
+        + (ACC_W'(offset) <<< COEF_FRAC);
+    return pred_t'(sum >>> COEF_FRAC);
+  endfunction
+
+  pred_t [PROJ-1:0][1:0] plain_prod;
+  pred_t [PROJ-1:0][1:0] plain_pred;
+
+  always_ff @(posedge clk) begin
+    if (prod_load && front_valid) begin
+      for (int k = 0; k < PROJ; k++) begin
+        plain_prod[k][0] <= plain_sum(
+            tab.proj[k].pred.c_curv,
+            front_par.curv,
+            tab.proj[k].pred.c_phi0,
+            front_par.phi0,
+            off_t'(tab.proj[k].pred.off_phi)
+        );
+        plain_prod[k][1] <= plain_sum(
+            tab.proj[k].pred.c_z0,
+            front_par.z0,
+            tab.proj[k].pred.c_tanl,
+            front_par.tanl,
+            off_t'(tab.proj[k].pred.off_z)
+        );
+      end
+    end
+    if (pred_load && prod_valid) plain_pred <= plain_prod;
+  end
+
+  for (genvar k = 0; k < PROJ; k++) begin : g_pred_check
+    a_pred_plain :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pred_valid |-> pred_phi[k] == plain_pred[k][0] && pred_z[k] == near_z_t'(clamp(
+        plain_pred[k][1], NEAR_Z_W
+    )));
+  end
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 module tb_project;
   import lst_pkg::*;
 
-  localparam int WATCHDOG = 2_000_000;
+  // A full run takes about 43,000 cycles. The limit is kept near five times
+  // that, so that a hang fails well inside the mutant runner's time limit.
+  localparam int WATCHDOG = 200_000;
   localparam int BENCHES = 4;
 
   // Exit status without the simulator's own abort message after the result line

@@ -136,6 +136,7 @@ module tb_project_bench
   int        accept_last;
   int        accepts;
   int        result_first;
+  int        second_cand;  // cycle of the second candidate out
   int        result_last;
   int        results;
 
@@ -231,6 +232,7 @@ module tb_project_bench
         int s;
         s = int'(out.seed_idx);
         if (result_first < 0) result_first = cycle;
+        else if (second_cand < 0) second_cand = cycle;
         result_last = cycle;
         results++;
         if (s >= SEEDS || expected[s].size() == 0) begin
@@ -480,7 +482,16 @@ module tb_project_bench
   // projection span is one bin, holding one hit or none, so every layer
   // needs one cycle per triplet. With one way the input runs at that rate
   // too.
-  task automatic full_rate(input string phase, input bit empty_layers, input int count);
+  //
+  // A triplet whose span is empty on every layer reads no store, so it
+  // finishes ahead of the triplets that started with it. The unit has no
+  // fixed latency, and such a triplet would open a gap before the second
+  // result with no loss of rate. It is therefore kept off the first item of
+  // every way, except with lead_empty, which puts one first on way 0 and
+  // counts the rate from the second result.
+  task automatic full_rate(input string phase, input bit empty_layers, input bit lead_empty,
+                           input int count);
+    localparam int EMPTY_BIN = 2 * HITS;  // past the last occupied bin of every layer
     trip_queue_t streams[WAYS];
     hit_list_t layer_hits[3];
     int span;
@@ -514,7 +525,10 @@ module tb_project_bench
       lst_trip_t t;
       t = random_trip(i, 1'b1, 0, 10);
       t.par = '0;
-      t.par.phi0 = par_t'(4 * random_int(0, 2 * HITS) + 1);
+      t.par.phi0 = par_t'(4 * random_int(0, 2 * HITS - 1) + 1);
+      if (lead_empty ? (i == 0) : (i >= WAYS && $urandom_range(7) == 0)) begin
+        t.par.phi0 = par_t'(4 * EMPTY_BIN + 1);
+      end
       way_of[i] = i % WAYS;
       streams[i%WAYS].push_back(t);
     end
@@ -527,18 +541,29 @@ module tb_project_bench
     accept_first = -1;
     accepts = 0;
     result_first = -1;
+    second_cand = -1;
     results = 0;
     send(streams);
     drain(phase);
     span = accept_last - accept_first + 1;
-    out_span = result_last - result_first + 1;
-    check(accepts == count && results == count && out_span == count, $sformatf(
-          "%s: %0d results in %0d cycles", phase, results, out_span));
+    if (lead_empty) begin
+      out_span = result_last - second_cand + 1;
+      check(accepts == count && results == count && out_span == count - 1, $sformatf(
+            "%s: %0d results after the first in %0d cycles", phase, results - 1, out_span));
+    end else begin
+      out_span = result_last - result_first + 1;
+      check(accepts == count && results == count && out_span == count, $sformatf(
+            "%s: %0d results in %0d cycles", phase, results, out_span));
+    end
     if (WAYS == 1) begin
       check(span == count, $sformatf("%s: %0d triplets taken in %0d cycles", phase, accepts, span));
     end
     $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d results in %0d",
-             ENGINE, WAYS, phase, accepts, span, results, out_span);
+             ENGINE, WAYS, phase, accepts, span, results - int'(lead_empty), out_span);
+    if (lead_empty) begin
+      $display("engine %0d, %0d ways, %s: the first result left %0d cycles ahead of the second",
+               ENGINE, WAYS, phase, second_cand - result_first);
+    end
     valid_percent = 70;
     ready_percent = 70;
     latency_min = 1;
@@ -690,8 +715,9 @@ module tb_project_bench
       drain("empty");
     end
 
-    full_rate("full_rate_empty", 1'b1, 240);
-    full_rate("full_rate_one_hit", 1'b0, 240);
+    full_rate("full_rate_empty", 1'b1, 1'b0, 240);
+    full_rate("full_rate_one_hit", 1'b0, 1'b0, 240);
+    full_rate("full_rate_lead_empty", 1'b0, 1'b1, 240);
     full_rate_drops("full_rate_drops", 20);
 
     // Flush in mid-stream, then new work
