@@ -89,7 +89,7 @@ module lst_expand_par
     assign sum_load     = !sum_valid || res_load;
     assign prod_load    = !prod_valid || sum_load;
     assign hold_load    = !hold_valid || prod_load;
-    assign in_ready[w]  = hold_load;
+    assign in_ready[w]  = hold_load && rst_n;
     assign out_valid[w] = res_valid;
     assign out[w]       = res;
 

@@ -84,7 +84,7 @@ package lst_pkg;
       seed_fifo_depth: 8,
       cand_fifo_depth: 4,
       egress_rows: 384,
-      proj_ways: 1,
+      proj_ways: CFG_DEFAULT.proj_ways,  // as in the default build
       read_copies: {3'd1, 3'd2, 3'd2, 3'd1, 3'd2, 3'd2},
       fit_en: 1'b1,
       rz_en: 1'b1,

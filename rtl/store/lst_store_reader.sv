@@ -69,6 +69,7 @@ module lst_store_reader
   } data_t;
 
   req_t                    req_out;
+  logic                    req_room;
   logic                    req_pending;
   logic                    head_valid;  // a request waits in the queue or at the port
   req_t                    head_req;
@@ -116,13 +117,16 @@ module lst_store_reader
       .rst_n    (rst_n),
       .flush    (flush),
       .in_valid (req_valid && !(dispatch && !req_pending)),
-      .in_ready (req_ready),
+      .in_ready (req_room),
       .in_data  (req),
       .out_valid(req_pending),
       .out_ready(req_pop),
       .out_data (req_out),
       .count    (req_count)
   );
+
+  // Nothing is taken while in reset
+  assign req_ready  = req_room && rst_n;
 
   // DISPATCH
   // Bins K and K-1 always fall in different banks. A chain queue keeps room

@@ -34,6 +34,9 @@ engine: prep -top lst_engine_complete_fv
 # out of the solver.
 engine: flatten
 engine: cutpoint -noscopeinfo t:$mul
+# With free products each projection carry-save sum is a free value too,
+# and its adder tree would be most of the model, so the sums are cut.
+engine: cutpoint -noscopeinfo w:*.u_way.g_part?*?.phi_part w:*.u_way.g_part?*?.z_part
 evseq_head: read_slang -DSYNTHESIS -F evseq.f --top lst_evseq_complete_fv -G ENGINE_BOUND=6 -G EMIT_BOUND=3 -G HEAD_BOUND=6
 evseq_wait: read_slang -DSYNTHESIS -F evseq.f --top lst_evseq_complete_fv -G ENGINE_BOUND=3 -G EMIT_BOUND=2 -G HEAD_BOUND=3 -G START_BOUND=15
 evseq: prep -top lst_evseq_complete_fv

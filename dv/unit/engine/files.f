@@ -21,3 +21,5 @@ tb_seed_model_pkg.sv
 tb_store_reader.sv
 tb_engine_bench.sv
 tb_engine.sv
+../../formal/ways/lst_way_check.sv
+../../formal/ways/lst_way_bind.sv

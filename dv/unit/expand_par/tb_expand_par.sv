@@ -213,7 +213,10 @@ module tb_expand_par;
   lst_trip_t    held_item[CHANNELS];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      // A valid/ready sink takes nothing while it is in reset
+      tally.check(in_ready == '0, $sformatf("reset: in_ready %b raised while in reset", in_ready));
+    end else begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         // Output first, so that an item leaving in a flush cycle is still checked
         if (held[ch]) begin

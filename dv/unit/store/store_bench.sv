@@ -280,6 +280,7 @@ module store_bench
   lst_hit_t model_hit[2] [HITS];
   int       model_n  [2];
   int       errors;
+  int       scored;  // errors inside a scenario
   longint   cycle;
 
   function automatic bit model_occupied(input bit b, input int bin);
@@ -395,9 +396,18 @@ module store_bench
     return request;
   endfunction
 
+  // The reset net can start low without a falling edge, so the first reset
+  // edge may find the store's flops not yet reset
+  logic reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     always @(posedge clk) begin
       if (!rst_n) begin
+        // Nothing is taken or returned while the store is in reset
+        if (reset_held && rd_req_ready[r]) error($sformatf("reader %0d ready while in reset", r));
+        if (reset_held && rd_rsp_valid[r]) error($sformatf("reader %0d response in reset", r));
         rd_req_valid[r] <= 1'b0;
         rd_req[r]       <= '0;
         rd_rsp_ready[r] <= 1'b0;
@@ -542,6 +552,19 @@ module store_bench
   endfunction
 
   // Fills buffer b with n hits, each cycle a hit unless gap_percent says otherwise
+  // Drive one fill hit with the next id of buffer b and keep it in the model
+  function automatic void fill_hit(input bit b, input int bin);
+    fill_valid               = 1'b1;
+    fill                     = '0;
+    fill.buf_sel             = b;
+    fill.bin                 = bin_t'(bin);
+    fill.id                  = hit_id_t'(model_n[b]);
+    fill.phi                 = phi_t'(rnd());
+    fill.z                   = z_t'(rnd());
+    model_hit[b][model_n[b]] = '{id: fill.id, bin: fill.bin, phi: fill.phi, z: fill.z};
+    model_n[b]++;
+  endfunction
+
   task automatic fill_buffer(input bit b, input int n, input int unsigned mode, input int bin_arg,
                              input int unsigned gap_percent, input bit clear_first);
     for (int i = 0; i < n; i++) begin
@@ -561,15 +584,7 @@ module store_bench
       end else begin
         clear_valid = 1'b0;
       end
-      fill_valid               = 1'b1;
-      fill                     = '0;
-      fill.buf_sel             = b;
-      fill.bin                 = bin_t'(pick_bin(mode, i, bin_arg));
-      fill.id                  = hit_id_t'(model_n[b]);
-      fill.phi                 = phi_t'(rnd());
-      fill.z                   = z_t'(rnd());
-      model_hit[b][model_n[b]] = '{id: fill.id, bin: fill.bin, phi: fill.phi, z: fill.z};
-      model_n[b]++;
+      fill_hit(b, pick_bin(mode, i, bin_arg));
     end
     @(negedge clk);
     fill_valid  = 1'b0;
@@ -697,6 +712,7 @@ module store_bench
   endtask
 
   task automatic end_test(input string name, input int errors_before);
+    scored += errors - errors_before;
     if (errors == errors_before) begin
       passed++;
       $display("%s: PASS %s", NAME, name);
@@ -726,8 +742,79 @@ module store_bench
     launch(100);
   endtask
 
+  // Reset with reads, a fill of the other buffer and seed reads under way,
+  // then a fill in the first cycle after it
+  task automatic reset_under_traffic();
+    int mark;
+    int cycles;
+
+    begin_test(mark);
+    fill_buffer(1'b0, HITS, FILL_RANDOM, 30 % BINS, 0, 1'b1);
+    start_processing(1'b0);
+    check_buffer_state("before the reset");
+    start_all(READ_RANDOM, 1000, 100, 30, 100);
+    cycles = 20 + int'(rnd() % 40);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      clear_valid = (i == 0);
+      clear_buf   = 1'b1;
+      if (i == 0) model_n[1] = 0;
+      fill_valid = 1'b0;
+      if ((model_n[1] < int'(HITS)) && chance(70))
+        fill_hit(1'b1, pick_bin(FILL_RANDOM, i, BINS / 3));
+      seed_rd_en  = chance(50);
+      seed_rd_idx = hit_id_t'(rnd() % model_n[0]);
+    end
+
+    // The reset empties both buffers and every reader
+    @(negedge clk);
+    rst_n       = 1'b0;
+    fill_valid  = 1'b0;
+    clear_valid = 1'b0;
+    seed_rd_en  = 1'b0;
+    proc_valid  = 1'b0;
+    model_n[0]  = 0;
+    model_n[1]  = 0;
+    occupied.delete();
+    occupied_even.delete();
+    for (int r = 0; r < READERS; r++) begin
+      read_mode[r] = READ_OFF;
+      req_left[r]  = 0;
+      expect_q[r].delete();
+    end
+    repeat (3) @(negedge clk);
+
+    rst_n = 1'b1;
+    fill_hit(1'b1, BINS / 2);
+    @(posedge clk);
+    if (rd_req_ready != '1) error("a reader is not ready in the first cycle after the reset");
+    fill_buffer(1'b1, HITS - 1, FILL_RANDOM, BINS / 2, 10, 1'b0);
+
+    start_processing(1'b0);
+    check_buffer_state("buffer 0 after the reset");
+    stop_processing();
+    start_processing(1'b1);
+    check_buffer_state("buffer 1 filled after the reset");
+    start_all(READ_RANDOM, 200, 100, 30, 100);
+    seed_readback(100, 30);
+    wait_readers();
+    end_test("reset in mid-traffic, fill in the first cycle after it", mark);
+  endtask
+
+  task automatic finish_sequence();
+    idle_cycles(5);
+    if (errors != scored) begin
+      failed++;
+      $display("%s: FAIL %0d errors outside any scenario", NAME, errors - scored);
+    end
+    $display("%s: %0d hits checked in %0d requests", NAME, checked_hits, checked_requests);
+    $display("%s: %0d scenarios passed, %0d failed", NAME, passed, failed);
+    done = 1'b1;
+  endtask
+
   // SEQUENCE
-  initial begin
+  // With +reset_traffic the run is the reset scenario alone
+  initial begin : steps
     int    mark;
     int    spread_base;
     string tag;
@@ -746,6 +833,7 @@ module store_bench
     checked_hits     = 0;
     checked_requests = 0;
     errors           = 0;
+    scored           = 0;
     passed           = 0;
     failed           = 0;
     done             = 1'b0;
@@ -758,9 +846,17 @@ module store_bench
     tag = $sformatf("(%0d bins, %0d hits, %0d readers, %0d copies)", BINS, HITS, READERS, COPIES);
     $display("%s: lst_store, %s", NAME, tag);
 
+    begin_test(mark);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     idle_cycles(2);
+    end_test("readers idle in reset", mark);
+
+    if ($test$plusargs("reset_traffic")) begin
+      reset_under_traffic();
+      finish_sequence();
+      disable steps;
+    end
 
     // Empty buffers straight after reset
     begin_test(mark);
@@ -1051,14 +1147,13 @@ module store_bench
     end
     end_test("random soak over buffer swaps", mark);
 
-    idle_cycles(5);
-    $display("%s: %0d hits checked in %0d requests", NAME, checked_hits, checked_requests);
     if (COPIES > 1) begin
+      begin_test(mark);
       $display("%s: two copies of one bank read together in %0d bank cycles", NAME, shared_reads);
       if (shared_reads == 0) error("no cycle with two copies of one bank reading");
+      end_test("two copies of one bank read together", mark);
     end
-    $display("%s: %0d scenarios passed, %0d failed", NAME, passed, failed);
-    done = 1'b1;
+    finish_sequence();
   end
 
 endmodule
