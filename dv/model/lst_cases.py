@@ -74,6 +74,13 @@ def layer_event(tag, layers, start, gap=1):
     return words
 
 
+def link_words(tag, layer, hits, start, gap=1):
+    """The words of one event on one link alone, scheduled as layer_event
+    does."""
+    layers = [hits if k == layer else [] for k in range(LAYERS)]
+    return [w for w in layer_event(tag, layers, start, gap) if w[1] == layer]
+
+
 def end_of(words):
     return max(w[0] for w in words) if words else 0
 
@@ -125,7 +132,10 @@ def case_curved(case, rng):
         for layer in case.get("empty_layers", {}).get(str(n), []):
             layers[layer - 1] = []
         tag = (first_tag + n) & 0xFF
-        words += lst_gen.event_words(tag, layers, n * period, rng,
+        start = n * period
+        if "pause" in case and n >= case["pause"][0]:
+            start += case["pause"][1]
+        words += lst_gen.event_words(tag, layers, start, rng,
                                      spread=spread, skew=case.get("skew", 8))
         truth.append(event_truth)
     if stretch:
@@ -982,9 +992,7 @@ def case_commit_exact(case, rng):
         heads.append(start)
         late = stagger if commits.get(n, {}).get("stagger") else 0
         for layer, hits in enumerate(basic):
-            t = start + (late if layer else 0)
-            event = layer_event(1 + n, [hits if k == layer else [] for k in range(LAYERS)], t)
-            words += [w for w in event if w[1] == layer]
+            words += link_words(1 + n, layer, hits, start + (late if layer else 0))
     ops = lst_gen.program_ops(tables, None)
     current = tables
     for n, commit in sorted(commits.items()):
@@ -1000,6 +1008,138 @@ def case_commit_exact(case, rng):
     return stimulus(tables, ops, words, commit_exact=True)
 
 
+# COMMIT BETWEEN THE HEADERS OF A REORDERED LINK
+
+# Every layer leads with a hit at phi 500, which one table version keeps
+# as hit 0 and the next drops at its window edge
+MARKED = [[(500, 0), (27, 0), (4, 0)], [(500, 0), (3, 0)], [(500, 0), (30, 0), (8, 0)],
+          [(500, 0)], [(500, 0)], [(500, 0)]]
+
+
+def flip_curvature(tables):
+    new = copy.deepcopy(tables)
+    curv = new["eng"][0]["seed_coef"][0]
+    curv[0] = -2048 if curv[0] == -4096 else -4096
+    return new
+
+
+def flip_windows(tables):
+    new = copy.deepcopy(tables)
+    for ing in new["ing"]:
+        ing["phi_high"] = 499 if ing["phi_high"] == 511 else 511
+    return new
+
+
+def case_commit_reorder(case, rng):
+    """A link loses event k+1 and sends the header of k+2 early, so that
+    k+2 opens first and k+1 opens behind it on the other links (tags 40 to
+    43 when k is 40). A commit written between the early header and the
+    other links' headers of k+1, or in the cycle of those headers, binds to
+    k+3, and k+1 and k+2 keep the old version. One written before the early
+    header binds to k+2, and k+1 follows it. With resync the link rejoins
+    k+1 by resynchronizing behind its last tag, so k+1 is processed under
+    the version of k+2 instead of being cut. Each commit flips the
+    curvature coefficient and moves every layer's window edge across the
+    hit at phi 500, so the version shows in the curvature, the hit ids and
+    the seed index of the tracks as well as in the header.
+
+    With late, the link's header of k+2 comes after the other links have
+    opened k+1, and a commit written between the two binds to k+2. The
+    link's resynchronized header of k+1 then joins an event of an older
+    version than its last, so it is rejected and k+1 is cut by k+3. STATUS
+    is read while that commit is pending and again while it protects the
+    shadow."""
+    tables = straight_tables()
+    spacing = case.get("spacing", 1000)
+    early = case.get("early", 80)
+    everyone = range(LAYERS)
+    words = []
+
+    def send(tag, layers, start):
+        for layer in layers:
+            words.extend(link_words(tag, layer, MARKED[layer], start))
+
+    send(1, everyone, 0)
+    ops = lst_gen.program_ops(tables, None)
+    current = tables
+    tag = 1
+    for n, scenario in enumerate(case["scenarios"]):
+        link = scenario["layer"] - 1
+        others = [layer for layer in everyone if layer != link]
+        first = (3 * n + 1) * spacing
+        late = scenario.get("late", False)
+        ahead = first + early if late else first - early
+        send(tag + 1, others, first)
+        send(tag + 2, [link], ahead)
+        if scenario.get("resync"):
+            # the link's old tag is rejected and the next one resynchronizes
+            back = ahead + 20 if late else first + 20
+            words.append((back, link, header_word(tag), None))
+            send(tag + 1, [link], back + 1)
+        send(tag + 2, others, first + spacing)
+        send(tag + 3, everyone, first + 2 * spacing)
+
+        commit = {"before": ahead - early // 2, "between": ahead + early // 2,
+                  "header": first, "after": first + early // 2}[scenario["commit"]]
+        new = flip_windows(flip_curvature(current))
+        ops += table_diff_ops(current, new, commit - 200)
+        ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": commit})
+        if late:
+            ops += [{"op": "R", "addr": lst_regs.STATUS, "cycle": commit + 8},
+                    {"op": "R", "addr": lst_regs.STATUS, "cycle": first + spacing // 2}]
+        current = new
+        tag += 3
+    ops.append({"op": "R", "addr": lst_regs.STATUS,
+                "cycle": (3 * len(case["scenarios"]) + 1) * spacing + 2000})
+    return stimulus(tables, ops, words, commit_exact=True)
+
+
+def case_commit_idle(case, rng):
+    """Commits written while an event is in flight, with no header before
+    that event leaves. Each applies in the first cycle in which nothing is
+    in flight, so a STATUS read, a table write and a second commit made
+    before the next header are accepted, and the next event runs two
+    versions on. The first commit of a pair flips the curvature, the second
+    the window edges. With stray, a header that the tag check rejects
+    arrives in the cycle of the second commit, which keeps it pending for
+    that cycle. With malformed, every event but the last has a hit of
+    another tag on layer 2, and the first commit can be placed past the
+    model's bound on the end of such an event, where it applies at once."""
+    tables = straight_tables()
+    spacing = case.get("spacing", 2000)
+    gap = case.get("gap", 8)
+    words = []
+    ops = lst_gen.program_ops(tables, None)
+    current = tables
+    events = case.get("events", 4)
+    for n in range(events):
+        start = n * spacing
+        event = layer_event(1 + n, MARKED, start, gap)
+        if n == events - 1:
+            words += event
+            break
+        if case.get("malformed"):
+            at = [k for k, w in enumerate(event)
+                  if w[1] == 1 and w[2] >> 62 == lst_core.WORD_HIT][0]
+            event[at] = (event[at][0], 1, hit_word(n + 50, 3, 0), None)
+        words += event
+        new = flip_curvature(current)
+        ops += table_diff_ops(current, new, start - 200 if n else start + 4)
+        ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1,
+                    "cycle": start + case.get("offset", 2 * gap)})
+        later = start + spacing // 2
+        ops.append({"op": "R", "addr": lst_regs.STATUS, "cycle": later})
+        current, new = new, flip_windows(new)
+        ops += table_diff_ops(current, new, later + 8)
+        commit = later + 200
+        ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": commit})
+        if case.get("stray"):
+            words.append((commit, 3, header_word(n + 100), None))
+        ops.append({"op": "R", "addr": lst_regs.STATUS, "cycle": commit + 100})
+        current = new
+    return stimulus(tables, ops, words, commit_exact=True)
+
+
 # HEADERS OF ONE CYCLE ON ONE BUFFER
 
 def case_header_race(case, rng):
@@ -1012,9 +1152,7 @@ def case_header_race(case, rng):
     words = []
 
     def send(layer, tag, start, full=True):
-        hits = basic[layer] if full else []
-        event = layer_event(tag, [hits if k == layer else [] for k in range(LAYERS)], start)
-        words.extend(w for w in event if w[1] == layer)
+        words.extend(link_words(tag, layer, basic[layer] if full else [], start))
 
     t = 0
     for tag in case.get("lead", (1, 2)):
@@ -1051,6 +1189,105 @@ def case_counter_clear(case, rng):
     return stimulus(tables, ops, words)
 
 
+# MALFORMED INPUT ACROSS THE TAG WRAP
+
+def case_malformed(case, rng):
+    """Every malformation of the framing rules on its own event, with tags
+    that wrap from 255 to 0 on the way: a header repeated inside its open
+    event, stray words after a trailer, a trailer and a hit of another tag,
+    an invalid word, a lost trailer, an event that every link jumps to and
+    that is rejected, a resynchronization onto tag 0, a tag skip, events
+    empty on one layer and on every layer, and a layer that repeats its
+    event after the trailer."""
+    tables = straight_tables()
+    basic = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [(40, 1)], [(41, 2)], [(42, 3)]]
+    spacing = case.get("spacing", 400)
+    words = []
+
+    def rows_of(tag, layers=basic):
+        return [[header_word(tag)] + [hit_word(tag, p, z) for p, z in hits]
+                + [trailer_word(tag)] for hits in layers]
+
+    def send(start, rows):
+        for layer, row in enumerate(rows):
+            for n, word in enumerate(row):
+                words.append((start + n, layer, word, None))
+
+    t = 0
+    first = case.get("first_tag", 244)
+    tag = first
+
+    def step(rows):
+        nonlocal t
+        send(t, rows)
+        t += spacing
+
+    step(rows_of(tag))
+
+    # the header again after a hit on layer 2, then more hits and the trailer
+    tag += 1
+    rows = rows_of(tag)
+    rows[1][2:2] = [header_word(tag), hit_word(tag, 9, 0)]
+    step(rows)
+
+    # a hit, a trailer and an invalid word after the trailers of layers 1, 3
+    # and 4, and a hit outside the window of layer 5 inside its event
+    tag += 1
+    rows = rows_of(tag)
+    rows[0] += [hit_word(tag, 5, 0)]
+    rows[2] += [trailer_word(tag)]
+    rows[3] += [invalid_word(tag)]
+    rows[4].insert(1, hit_word(tag, 700, 0))
+    step(rows)
+
+    # a trailer of the next tag on layer 5
+    tag += 1
+    rows = rows_of(tag)
+    rows[4][-1] = trailer_word(tag + 1)
+    step(rows)
+
+    # the trailer of layer 6 is lost, so the next header closes the event
+    tag += 1
+    rows = rows_of(tag)
+    rows[5].pop()
+    step(rows)
+
+    # a hit of another tag on layer 1 and an invalid word on layer 3
+    tag += 1
+    rows = rows_of(tag)
+    rows[0][1] = hit_word(tag ^ 0x10, 27, 0)
+    rows[2].insert(2, invalid_word(tag))
+    step(rows)
+
+    tag += 1
+    step(rows_of(tag))
+
+    # every link jumps five tags ahead onto 255, which fails the tag check,
+    # and tag 0 right after it resynchronizes across the wrap
+    jump = (tag + 5) & 0xFF
+    step(rows_of(jump))
+    tag = (jump + 1) & 0xFF
+    step(rows_of(tag))
+    tag = (tag + 1) & 0xFF
+    step(rows_of(tag))
+
+    # a skipped tag, an event empty on every layer, then one empty on layer 4
+    # whose layer 2 sends it again after the trailer
+    tag = (tag + 2) & 0xFF
+    step(rows_of(tag))
+    tag = (tag + 1) & 0xFF
+    step(rows_of(tag, [[] for _ in range(LAYERS)]))
+    tag = (tag + 1) & 0xFF
+    layers = copy.deepcopy(basic)
+    layers[3] = []
+    rows = rows_of(tag, layers)
+    rows[1] += rows_of(tag)[1]
+    step(rows)
+    tag = (tag + 1) & 0xFF
+    step(rows_of(tag))
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
 KINDS = {
     "straight_example": case_straight_example,
     "curved": case_curved,
@@ -1073,15 +1310,25 @@ KINDS = {
     "lane_tail_switch": case_lane_tail_switch,
     "dense_lanes": case_dense_lanes,
     "commit_exact": case_commit_exact,
+    "commit_reorder": case_commit_reorder,
+    "commit_idle": case_commit_idle,
     "header_race": case_header_race,
     "counter_clear": case_counter_clear,
     "seed_duplicates": case_seed_duplicates,
+    "malformed": case_malformed,
 }
 
 
 def build_case(case, case_dir=None):
     rng = np.random.default_rng(case.get("seed", 1))
-    result = KINDS[case["kind"]](case, rng)
+    kinds = KINDS
+    if case["kind"] not in kinds:
+        # the seeded stress and register kinds build on this file, so they
+        # are loaded late
+        import lst_regcases
+        import lst_stress
+        kinds = dict(lst_stress.KINDS, **lst_regcases.KINDS)
+    result = kinds[case["kind"]](case, rng)
     if "proc_bound" in case:
         result["proc_bound"] = case["proc_bound"]
     result["targets"] = case.get("targets", {})

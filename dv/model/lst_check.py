@@ -25,16 +25,6 @@ class Tally:
         return ok
 
 
-def read_words(path):
-    words = []
-    with open(path) as f:
-        for line in f:
-            line = line.split("#")[0].strip()
-            if line:
-                words.append(int(line.split()[-1], 16))
-    return words
-
-
 def read_counters(path):
     counters = {}
     if not os.path.exists(path):
@@ -54,7 +44,24 @@ def read_counters(path):
     return counters
 
 
-def split_events(words):
+def read_observed(path):
+    """Observed words and the stream cycle each left in, None for a line
+    without one."""
+    words = []
+    cycles = []
+    with open(path) as f:
+        for line in f:
+            text, _, note = line.partition("#")
+            text = text.strip()
+            if not text:
+                continue
+            words.append(int(text.split()[-1], 16))
+            note = note.strip()
+            cycles.append(int(note) if note.isdigit() else None)
+    return words, cycles
+
+
+def split_events(words, cycles=None):
     events = []
     current = []
     for word in words:
@@ -62,7 +69,32 @@ def split_events(words):
         if word >> 61 == 7:
             events.append(current)
             current = []
-    return events, current
+    if cycles is None:
+        return events, current
+    spans = []
+    start = 0
+    for event in events:
+        spans.append(cycles[start:start + len(event)])
+        start += len(event)
+    return events, current, spans
+
+
+def row_release_cycles(words, cycles):
+    """Cycles in which an observed event's output-buffer rows were freed: a
+    header or trailer row with its word, a track row with its third word."""
+    last = len(words) - 1
+    return [cycles[n] for n in range(len(words)) if n in (0, last) or n % 3 == 0]
+
+
+def drop_allowed(result, released):
+    """An event may be dropped whole only if the buffer can have held more
+    than OUTPUT_ROWS - 2 rows when its header arrived. The header arrives
+    after the event is ready, and only rows of earlier events freed from
+    then on can still be in use. A row with no known cycle counts as in
+    use."""
+    since = result.ready - lst_core.SLACK
+    in_use = sum(1 for cycle in released if cycle is None or cycle >= since)
+    return in_use >= lst_core.OUTPUT_ROWS - 1, in_use
 
 
 def describe(word):
@@ -142,26 +174,40 @@ def decode_track(words):
     return par, mask, ids
 
 
-def check(case_path, outdir, build):
+def check(case_path, outdir, build, sink=None):
     case, stimulus, model = modelled(case_path, outdir, build)
     results = [r for r in model["results"] if not r.stalled]
     tally = Tally()
     targets = stimulus.get("targets", {})
     tb = {"ready_pct": 100, "stall_at_first": 0}
     tb.update(case.get("tb", {}))
+    tb.update(sink or {})
+    # The sink's cycle patterns and its holds at headers and trailers are
+    # used only where the output buffer cannot fill, so they allow no loss
     backpressure = int(tb["ready_pct"]) < 100 or int(tb["stall_at_first"]) > 0
 
     path = os.path.join(outdir, "observed.txt")
     if not tally.check(os.path.exists(path), f"no {path}"):
         print(f"{tally.passed} passed, {tally.failed} failed")
         return 1
-    observed, partial = split_events(read_words(path))
+    observed, partial, spans = split_events(*read_observed(path))
     tally.check(not partial, f"{len(partial)} words after the last trailer")
 
     # EVENTS
+    # A loose event missing from the output is taken as dropped whole only
+    # where the rows already in use allow it, and every drop must be counted
     compared = []
     index = 0
-    dropped = 0
+    dropped_results = []
+    released = []
+
+    def drop(result):
+        ok, in_use = drop_allowed(result, released)
+        tally.check(ok, f"event {result.event.tag}: missing from the output, but at most "
+                    f"{in_use} of {lst_core.OUTPUT_ROWS} output rows were in use once it "
+                    f"was ready")
+        dropped_results.append(result)
+
     unpredicted = 0
     unpredicted_match = 0
     for result in results:
@@ -170,11 +216,11 @@ def check(case_path, outdir, build):
         # Where the model knows the output buffer's rows, a drop is exact
         loose = backpressure and result.egress is None and not result.room
         if result.egress is not None and result.egress[0] == "dropped":
-            dropped += 1
+            dropped_results.append(result)
             continue
         if index >= len(observed):
             if loose:
-                dropped += 1
+                drop(result)
                 continue
             tally.check(False, f"event {tag}: missing from the output")
             continue
@@ -183,11 +229,13 @@ def check(case_path, outdir, build):
         if words[0] >> 61 != 1 or header_tag != tag:
             later = [r.event.tag for r in results[results.index(result) + 1:]]
             if loose and header_tag in later:
-                dropped += 1
+                drop(result)
                 continue
             tally.check(False, f"event {tag}: observed {describe(words[0])}")
+            released += row_release_cycles(words, spans[index])
             index += 1
             continue
+        released += row_release_cycles(words, spans[index])
         index += 1
         expected = expected_words(result, words[-1], tally, loose)
         same = words == expected
@@ -214,6 +262,7 @@ def check(case_path, outdir, build):
                                  tracks_written=t["tracks"] if t["out_full"] else None)
             unpredicted_match += shown == words
     tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
+    dropped = len(dropped_results)
     if backpressure:
         print(f"events dropped whole: {dropped}")
     if unpredicted:
@@ -227,6 +276,12 @@ def check(case_path, outdir, build):
     if counters is None:
         tally.check(False, "no counters.txt")
     else:
+        if model.get("clears") and "TOT_DROPPED" not in expected:
+            low, high = drops_after_clear(max(model["clears"]), dropped_results)
+            value = counters.get("TOT_DROPPED")
+            tally.check(value is not None and low <= value <= high,
+                        f"counter TOT_DROPPED: observed {value}, expected {low} to {high} "
+                        f"drops after the last clear")
         for name, value in sorted(expected.items()):
             if name in counters:
                 tally.check(counters[name] == value,
@@ -268,6 +323,14 @@ def expected_counters_observed(model, compared, dropped):
         for name in ("EV_TRACKS", "EV_INFO"):
             counters.pop(name, None)
     return counters
+
+
+def drops_after_clear(clear, dropped_results):
+    """Range of drops counted after a clear: a header that arrives after the
+    clear's cycle counts, and one that can arrive on either side may."""
+    low = sum(1 for r in dropped_results if r.ready >= clear + lst_core.SLACK)
+    high = sum(1 for r in dropped_results if r.emit_hi + lst_core.SLACK >= clear)
+    return low, high
 
 
 def inside_map(result, label):
@@ -372,6 +435,35 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
     if "loop_rate" in targets:
         tally.check(len(rates) == 2 and min(rates) >= targets["loop_rate"],
                     f"seed loop rate below {targets['loop_rate']}")
+    if "loop_saturated" in targets:
+        check_loop_saturated(targets["loop_saturated"], model, counters, tally, build)
     if targets.get("no_truncation"):
         tally.check(cut == 0, f"{cut} events cut")
         tally.check(truncated == 0, f"{truncated} events truncated")
+
+
+LOOP_TOP = 0xFFFF
+
+
+def check_loop_saturated(target, model, counters, tally, build):
+    """The loop time of an event whose triplets cannot all be projected
+    within 65,535 cycles reads 65,535. Each bank copy returns one hit per
+    cycle, so a projection layer with C copies per bank serves at most 2C
+    hits a cycle to all ways together."""
+    engine = target["engine"]
+    suffix = "AB"[engine]
+    layers = lst_core.ENGINE_LAYERS[engine]["proj"]
+    copies = max(build["copies"][layer] for layer in layers)
+    triplets = sum(r.engine_stats[engine]["triplets"] - r.engine_stats[engine]["rz_drops"]
+                   for r in model["results"] if r.processed)
+    floor = (triplets - target["allowance"]) * target["hits_read"] // (2 * copies)
+    print(f"engine {suffix}: {triplets} triplets, loop time at least {floor} cycles")
+    tally.check(floor > LOOP_TOP, f"engine {suffix}: the case cannot fill the loop time")
+    if counters is None:
+        return
+    loop = counters.get(f"EV_LOOP_{suffix}")
+    total = counters.get(f"TOT_LOOP_{suffix}")
+    tally.check(loop == LOOP_TOP, f"EV_LOOP_{suffix} {loop}, expected {LOOP_TOP}")
+    tally.check(total is not None and total >= LOOP_TOP,
+                f"TOT_LOOP_{suffix} {total}, expected at least {LOOP_TOP}")
+

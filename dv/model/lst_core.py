@@ -34,6 +34,10 @@ WORD_HIT, WORD_HEADER, WORD_TRAILER, WORD_INVALID = 0, 1, 2, 3
 # Margin in cycles on the timing bounds that decide whether a cut is certain.
 SLACK = 16
 
+# Events opened and not yet started. A header that would open one more is
+# rejected, and the last place is kept for a header that cuts the oldest.
+WAITING_MAX = 4
+
 
 def sat(value, width):
     low = -(1 << (width - 1))
@@ -79,16 +83,22 @@ class Event:
         self.owns = True
         self.cut_cycle = None
         self.fill_cycle = None
+        self.header_layers = set()
+        self.all_headers_cycle = None     # cycle in which the sixth layer took its header
 
     @property
     def malformed(self):
         return any(self.malformed_layers)
 
     def close(self, layer, kind, cycle):
+        # A close after a newer tag took the buffer does not count, so it
+        # neither marks the event malformed nor fills it.
+        if not self.owns:
+            return
         self.layer_state[layer] = kind
         if kind == "malformed":
             self.malformed_layers[layer] = 1
-        if self.owns and self.fill_cycle is None and all(
+        if self.fill_cycle is None and all(
                 state in ("trailer", "malformed") for state in self.layer_state):
             self.fill_cycle = cycle
 
@@ -102,18 +112,28 @@ def ingest(words, versions, version_at, bins):
     """
     layer_open = [None] * LAYERS
     layer_last = [None] * LAYERS
+    layer_version = [None] * LAYERS     # version number of the last accepted header's event
     layer_rejected = [None] * LAYERS
     buffers = [None, None]
     events = []
     stats = {"frame_drops": 0, "window_drops": 0, "uncertain_counters": False,
-             "frame_drop_cycles": [], "window_drop_cycles": []}
+             "frame_drop_cycles": [], "window_drop_cycles": [],
+             "openings": [], "header_cycles": set(), "accepts": [],
+             "version_rejects": 0}
+    current = None
+    start_owners = [None, None]
+    unready = 0         # first event in order that is neither filled nor cut
 
     for cycle, layer, word, label in words:
         kind = word >> 62
         tag = (word >> 28) & 0xFF
         event = layer_open[layer]
+        if cycle != current:
+            current = cycle
+            start_owners = list(buffers)
 
         if kind == WORD_HEADER:
+            stats["header_cycles"].add(cycle)
             if event is not None:
                 event.close(layer, "malformed", cycle)
                 layer_open[layer] = None
@@ -124,17 +144,50 @@ def ingest(words, versions, version_at, bins):
             owner = buffers[tag % 2]
             free = (owner is None or owner.tag == tag
                     or 1 <= (tag - owner.tag) % 256 <= 127)
+            opens = owner is None or owner.tag != tag
+
+            # Every event from the first one neither filled nor cut before
+            # this cycle onward has surely not started. With three of them
+            # waiting, the first is the oldest waiting event, or else a fourth
+            # one waits too and the header is refused anyway.
+            while unready < len(events) and ready_before(events[unready], cycle):
+                unready += 1
+            waiting = len(events) - unready
+            if passes and free and opens:
+                if waiting >= WAITING_MAX:
+                    free = False
+                elif waiting == WAITING_MAX - 1:
+                    oldest = events[unready]
+                    if oldest.owns and oldest.tag % 2 != tag % 2:
+                        free = False
+            if passes and free and not opens and layer in owner.header_layers:
+                free = False
+            if passes and free and not opens and layer_version[layer] is not None:
+                newer = (layer_version[layer] - versions[owner.version][0]) % 256
+                if 1 <= newer <= 127:
+                    free = False
+                    stats["version_rejects"] += 1
             if passes and free:
                 layer_last[layer] = tag
                 layer_rejected[layer] = None
-                if owner is None or owner.tag != tag:
+                if opens:
                     if owner is not None:
                         owner.owns = False
                         owner.cut_cycle = cycle
                     owner = Event(tag, cycle, version_at(cycle))
                     buffers[tag % 2] = owner
                     events.append(owner)
+                    opening = stats["openings"][-1] if stats["openings"] else None
+                    if opening is None or opening["cycle"] != cycle:
+                        opening = {"cycle": cycle, "events": [], "owners": start_owners}
+                        stats["openings"].append(opening)
+                    opening["events"].append(owner)
                 owner.layer_state[layer] = "open"
+                owner.header_layers.add(layer)
+                layer_version[layer] = versions[owner.version][0]
+                stats["accepts"].append((cycle, layer, owner))
+                if len(owner.header_layers) == LAYERS and owner.all_headers_cycle is None:
+                    owner.all_headers_cycle = cycle
                 layer_open[layer] = owner
             else:
                 layer_rejected[layer] = tag
@@ -179,6 +232,29 @@ def ingest(words, versions, version_at, bins):
         event.hits[layer].append((phi, z, bin_, label))
 
     return events, stats
+
+
+def ready_before(event, cycle):
+    return any(t is not None and t < cycle for t in (event.fill_cycle, event.cut_cycle))
+
+
+def waiting_unknown(events, stats, results):
+    """First cycle in which a header opens an event while four earlier ones
+    may still wait to start, though ingest could not show that they all do;
+    None if there is none. Start bounds rise with the event order."""
+    position = {id(event): n for n, event in enumerate(events)}
+    for opening in stats["openings"]:
+        cycle = opening["cycle"]
+        for event in opening["events"]:
+            possible = 0
+            for earlier in range(position[id(event)] - 1, -1, -1):
+                if earlier < len(results) and not results[earlier].stalled \
+                        and results[earlier].start_hi + 2 < cycle:
+                    break
+                possible += 1
+            if possible >= WAITING_MAX:
+                return cycle
+    return None
 
 
 # SEEDING
@@ -588,7 +664,9 @@ def process_events(events, versions, build, proc_bound=None):
         finish_hi.append(finish)
         emit_hi.append(emit)
         result.emit_hi = emit
+        result.start_hi = start
         result.finish_hi = finish
+        result.ready = ready
 
         result.cut = before_start or result.cut_uncertain
         if result.processed:
@@ -612,15 +690,26 @@ def process_events(events, versions, build, proc_bound=None):
         else:
             result.prefixes = (0, 0)
             result.tracks = []
+
+        # Lower bound: the header leaves duplicate removal at least 4 cycles
+        # after the event is ready, and 2 after the previous trailer
+        stored = result.entered if result.certain and not result.cut else 0
+        trailer = 2 * stored + 5 if build["dedup"] else stored + 3
+        emit = ready + 4 + trailer
+        if index:
+            emit = max(emit, results[index - 1].emit_lo + 1 + 2 + trailer)
+        result.emit_lo = emit - 1
     return results
 
 
 # OUTPUT BUFFER
 
-def egress_under_stall(results, stall, ready_after=True):
+def egress_under_stall(results, stall, ready_after=True, at_trailer=False):
     """Sets result.egress where the rows of the output buffer are known,
     for a sink that holds tready low for `stall` cycles from the first header
-    it is offered and then takes a word in every cycle if ready_after.
+    it is offered and then takes a word in every cycle if ready_after. With
+    at_trailer the stall starts at the first trailer instead, so the first
+    event leaves whole but for its trailer, which keeps its row.
 
     An event whose emission ends before the stall can end has found every
     earlier row still in use, so its header and trailer rows and its tracks
@@ -637,6 +726,15 @@ def egress_under_stall(results, stall, ready_after=True):
     empty_by = stall_end_hi + 3 * OUTPUT_ROWS + SLACK
     free = OUTPUT_ROWS
     known = True
+    if at_trailer:
+        # the first event's tracks must be out before the next header arrives
+        first = live[0]
+        drained = first.emit_hi + SLACK + 3 * len(first.tracks) + 2
+        if not first.certain or len(live) > 1 and live[1].event.first_header <= drained:
+            return
+        live[0].egress = ("written", len(live[0].tracks))
+        free -= 1
+        live = live[1:]
     for result in live:
         if result.emit_hi + SLACK < stall_end_lo:
             if not (known and result.certain):

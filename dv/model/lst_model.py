@@ -21,6 +21,9 @@ from lst_core import BUILDS  # noqa: E402
 # instead, and binds each commit by the rule for a header in its own cycle.
 COMMIT_GUARD = 4
 
+# Model passes over a stream with mid-stream ops
+PASSES_MAX = 4
+
 
 class Uncertain(Exception):
     pass
@@ -28,61 +31,189 @@ class Uncertain(Exception):
 
 # REGISTER OPERATIONS
 
-def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None):
+NEVER = float("inf")
+
+
+def in_flight_bounds(index, results):
+    """(lo, hi) for event `index`: it is in flight in every cycle below lo
+    and in none above hi. An event that never starts stays in flight."""
+    if index < 0:
+        return -NEVER, -NEVER
+    if index >= len(results) or results[index].stalled:
+        return NEVER, NEVER
+    result = results[index]
+    return result.emit_lo, result.emit_hi + lst_core.SLACK
+
+
+def tag_ahead(opening):
+    """True when every event opened in the cycle is ahead of both buffer
+    owners at the start of the cycle, False when one is not, and None when
+    that depends on an owner that every layer has taken and that may
+    therefore have been freed."""
+    verdict = True
+    for event in opening["events"]:
+        for owner in opening["owners"]:
+            if owner is None or 1 <= (event.tag - owner.tag) % 256 <= 127:
+                continue
+            taken = owner.all_headers_cycle
+            if taken is not None and taken < opening["cycle"]:
+                verdict = None
+            else:
+                return False
+    return verdict
+
+
+def layers_switched(first, stream):
+    """Cycle in which the last layer accepts a header of an event opened in
+    cycle `first` or later, NEVER if some layer does not."""
+    switched = [None] * lst_core.LAYERS
+    for cycle, layer, event in stream["accepts"]:
+        if switched[layer] is None and event.first_header >= first:
+            switched[layer] = cycle
+    return NEVER if None in switched else max(switched)
+
+
+def commit_binding(cycle, events, results, stream):
+    """Outcome of a commit written in `cycle` while the shadow is free.
+
+    Returns (first, bound, protect): events whose first header falls in
+    cycle `first` or later get the new version (None: no event does), bound
+    is the index of the event it binds to, if any, and protect = (lo, hi)
+    bounds the end of the shadow protection: protected before lo, free after
+    hi. A pending commit binds in the first cycle after the write in which
+    headers open events that are all ahead of both buffer owners, or applies
+    in the first cycle in which nothing is in flight, whichever comes first.
+    A header word of the write's own cycle, even a rejected one, keeps it
+    pending for that cycle. A bound commit protects the shadow until every
+    layer has also taken a header of the new version."""
+    index = {id(event): n for n, event in enumerate(events)}
+    start = cycle + 1 if cycle in stream["header_cycles"] else cycle
+    last = max([n for n, event in enumerate(events) if event.first_header <= cycle],
+               default=-1)
+    idle_from = None        # earliest cycle in which it may have applied as idle
+    for opening in stream["openings"]:
+        t = opening["cycle"]
+        if t <= cycle:
+            continue
+        lo, hi = in_flight_bounds(last, results)
+        if max(start, hi + 1) <= t - 1:
+            # applied while idle before this opening
+            low = max(start, lo) if idle_from is None else idle_from
+            return t, None, (low, max(start, hi + 1))
+        if idle_from is None and max(start, lo) <= t - 1:
+            idle_from = max(start, lo)
+        ahead = tag_ahead(opening)
+        if ahead is None:
+            raise Uncertain(f"commit at cycle {cycle}: the opening in cycle {t} is behind "
+                            f"an owner that may have been freed")
+        opened = [index[id(event)] for event in opening["events"]]
+        if ahead:
+            bound = opened[0]
+            low = getattr(results[bound], "ready", NEVER) if bound < len(results) else NEVER
+            high = max(in_flight_bounds(n, results)[1] for n in opened)
+            switched = layers_switched(t, stream)
+            low = max(low, switched)
+            high = max(high, switched + lst_core.SLACK)
+            if idle_from is not None:
+                return t, None, (idle_from, high)
+            return t, bound, (low, high)
+        if idle_from is not None:
+            raise Uncertain(f"commit at cycle {cycle}: the event opened in cycle {t} is "
+                            f"behind an owner, and the commit may have applied before it")
+        last = max(last, max(opened))
+        start = t + 1
+
+    # no header binds it: it applies once nothing is in flight
+    lo, hi = in_flight_bounds(last, results)
+    low = max(start, lo) if idle_from is None else idle_from
+    return None, None, (low, max(start, hi + 1))
+
+
+def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None,
+            stream=None):
     """Expected response of every op and the version list.
 
     ops: dicts with cycle (None before the stream), op ("W" or "R"), addr,
     data. frame_drops: cycles of the framing drops, for mid-stream reads of
-    TOT_FRAME_DROPS. Returns (lines, versions, bind_cycles, clears):
-    bind_cycles[v] is the cycle after which first headers get version v,
-    clears the cycles of mid-stream counter clears.
+    TOT_FRAME_DROPS. stream: the openings and header cycles from ingest.
+    Returns (lines, versions, bind_cycles, clears): bind_cycles[v] is the
+    cycle after which first headers get version v, clears the cycles of
+    mid-stream counter clears.
     """
     regs = lst_regs.RegisterModel(build)
     bind_cycles = [-1]
     lines = []
     clears = []
-    pending = None      # (bound event index or None, commit cycle)
+    protect = None      # (lo, hi) of the current protection
+    pending = None      # (lo, hi) of the cycle in which the commit binds or applies
+    swaps = False       # the pending commit swaps the fit bank
+
+    def status_in_commit(cycle):
+        lo, hi = pending
+        if cycle + lst_core.SLACK < lo:
+            still = True
+        elif cycle > hi + lst_core.SLACK:
+            still = False
+        else:
+            raise Uncertain(f"STATUS read at cycle {cycle} meets the bind of a pending commit")
+        if still and swaps:
+            raise Uncertain(f"STATUS read at cycle {cycle} before the bind of a bank swap")
+        version = (regs.version - 1) & 0xFF if still else regs.version
+        return int(still) | 1 << 1 | regs.latest_bank << 3 | version << 8
 
     def protected_at(cycle):
-        nonlocal pending
-        if pending is None:
+        nonlocal protect
+        if protect is None:
             return False
-        bound, _ = pending
-        if bound is None or cycle < events[bound].first_header:
+        lo, hi = protect
+        if cycle < lo:
             return True
-        if cycle > results[bound].emit_hi + lst_core.SLACK:
-            pending = None
+        if cycle > hi:
+            protect = None
             regs.pending = regs.protected = False
             return False
-        raise Uncertain(f"op at cycle {cycle} meets the switch of the bound event")
+        raise Uncertain(f"op at cycle {cycle} meets the end of the shadow protection")
 
     for op in ops:
         cycle = op.get("cycle")
         addr = op["addr"]
         prefix = "" if cycle is None else f"@{cycle} "
+        options = op_options(op)
         if cycle is not None:
             if events is None:
                 raise Uncertain("mid-stream op without an event timeline")
+            if op.get("idle"):
+                raise ValueError(f"op at cycle {cycle}: idle cycles apply before the stream only")
             regs.counters_zero = False
             protected_at(cycle)
+        else:
+            # an idle cycle pair before the stream counts as an access for busy
+            regs.step(op.get("idle", 0) // 2)
+        if regs.busy_unknown(op["op"], addr, cycle):
+            raise Uncertain(f"op at cycle {cycle} may find the fit command busy")
         if op["op"] == "R":
-            if addr == lst_regs.STATUS and pending is not None:
-                raise Uncertain("STATUS read while a commit is pending")
             err, data = regs.read(addr)
+            if addr == lst_regs.STATUS and protect is not None:
+                data = status_in_commit(cycle)
+            regs.step()
             if cycle is not None and addr == lst_regs.COUNTER_ADDR["TOT_FRAME_DROPS"]:
                 data = frame_drop_total(frame_drops, clears, cycle)
+            data = documented_value(op, build, data)
             if err:
-                lines.append(f"{prefix}RE {addr:04X}")
+                lines.append(f"{prefix}RE {addr:04X}{options}")
             elif data is None:
                 raise ValueError(f"read of 0x{addr:04X} has no modelled value")
             else:
-                lines.append(f"{prefix}R {addr:04X} {data:08X}")
+                lines.append(f"{prefix}R {addr:04X} {data:08X}{options}")
             continue
 
         data = op["data"] & 0xFFFFFFFF
-        commit = addr == lst_regs.COMMIT and data & 1 and not regs.protected
-        err = regs.write(addr, data)
-        lines.append(f"{prefix}{'WE' if err else 'W'} {addr:04X} {data:08X}")
+        strobe = op.get("strb", 0xF)
+        commit = (addr == lst_regs.COMMIT and data & 1 and not regs.protected
+                  and strobe == 0xF)
+        regs.step()
+        err = regs.write(addr, data, strobe, cycle=cycle)
+        lines.append(f"{prefix}{'WE' if err else 'W'} {addr:04X} {data:08X}{options}")
         if addr == lst_regs.CTRL and data & 1 and not err and cycle is not None:
             clears.append(cycle)
         if not commit:
@@ -90,24 +221,47 @@ def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None
         if cycle is None:
             bind_cycles.append(-1)
             continue
-        if exact:
-            # a first header in the commit's own cycle keeps the old version
-            bind = cycle
-        else:
-            bind = cycle + 1
+
+        # An access that starts late moves the commit by a few cycles, so
+        # without exact commits no first header may fall near it
+        if not exact:
             for event in events:
-                if abs(event.first_header - bind) <= COMMIT_GUARD:
+                if abs(event.first_header - (cycle + 1)) <= COMMIT_GUARD:
                     raise Uncertain(f"commit at cycle {cycle} meets a first header")
-        bind_cycles.append(bind)
-        in_flight = [i for i, event in enumerate(events)
-                     if event.first_header < bind or exact and event.first_header == bind]
-        if in_flight and results[in_flight[-1]].emit_hi + lst_core.SLACK >= cycle:
-            later = [i for i, event in enumerate(events) if event.first_header > bind]
-            pending = (later[0] if later else None, cycle)
+        first, bound, window = commit_binding(cycle, events, results, stream)
+        bind_cycles.append(NEVER if first is None else first - 1)
+        if window[1] > cycle:
+            protect = window
+            pending = window if bound is None else (first, first)
+            swaps = bool(data & 2)
             regs.pending = regs.protected = True
-        elif in_flight and events[in_flight[-1]].first_header >= cycle - 2 * lst_core.SLACK:
-            raise Uncertain(f"commit at cycle {cycle} may meet an event in flight")
     return lines, regs.versions, bind_cycles, clears
+
+
+def op_options(op):
+    """Option tokens of a register line: write strobes, protection bits and
+    idle cycles before the setup phase."""
+    text = ""
+    if op["op"] == "W" and op.get("strb", 0xF) != 0xF:
+        text += f" strb={op['strb']:X}"
+    if op.get("prot", 0):
+        text += f" prot={op['prot']:X}"
+    if op.get("idle", 0):
+        text += f" idle={op['idle']:X}"
+    return text
+
+
+def documented_value(op, build, data):
+    """A read that names the documented value of the build it runs on
+    expects that value. Where the model disagrees, the block is still held
+    to the specification and the difference is printed."""
+    documented = op.get("documented", {}).get(build.get("name"))
+    if documented is None:
+        return data
+    if data != documented:
+        print(f"WARNING read of 0x{op['addr']:04X} on the {build.get('name')} build: the "
+              f"model gives {data:08X}, the specification {documented:08X}")
+    return documented
 
 
 def frame_drop_total(drops, clears, cycle):
@@ -145,26 +299,39 @@ def run_model(stimulus, build):
     mid = sorted([op for op in ops if op.get("cycle") is not None],
                  key=lambda op: op["cycle"])
 
-    # The framing does not depend on the tables, so a first pass under the
-    # pre-stream tables gives the event times that the mid-stream ops need.
+    # A first pass under the pre-stream tables gives the event times that
+    # the mid-stream ops need. The framing depends on the versions only where
+    # a header would join an event older than its layer's last, so after
+    # such a rejection the passes are repeated until the commits bind as in
+    # the pass before.
     lines, versions, bind_cycles, clears = run_ops(pre, build)
-    if mid:
-        events, stats = lst_core.ingest(words, versions, version_lookup(bind_cycles),
-                                        build["bins"])
-        results = lst_core.process_events(events, versions, build, proc_bound)
-        drops = None if stats["uncertain_counters"] else stats["frame_drop_cycles"]
-        lines, versions, bind_cycles, clears = run_ops(
-            pre + mid, build, events, results, stimulus.get("commit_exact", False), drops)
-
     events, ingest_stats = lst_core.ingest(words, versions, version_lookup(bind_cycles),
                                            build["bins"])
     results = lst_core.process_events(events, versions, build, proc_bound)
+    for _ in range(PASSES_MAX if mid else 0):
+        drops = None if ingest_stats["uncertain_counters"] else ingest_stats["frame_drop_cycles"]
+        lines, versions, binds, clears = run_ops(
+            pre + mid, build, events, results, stimulus.get("commit_exact", False), drops,
+            ingest_stats)
+        events, ingest_stats = lst_core.ingest(words, versions, version_lookup(binds),
+                                               build["bins"])
+        results = lst_core.process_events(events, versions, build, proc_bound)
+        if binds == bind_cycles or not ingest_stats["version_rejects"]:
+            break
+        bind_cycles = binds
+    else:
+        if mid:
+            raise Uncertain(f"the commits bind differently after each of {PASSES_MAX} passes")
+    waiting = lst_core.waiting_unknown(events, ingest_stats, results)
+    if waiting is not None:
+        raise Uncertain(f"header at cycle {waiting} may open a fifth event waiting to start")
     for result in results:
         result.build = build
     tb = stimulus.get("tb", {})
     if int(tb.get("stall_at_first", 0)) > 0:
         lst_core.egress_under_stall(results, int(tb["stall_at_first"]),
-                                    int(tb.get("ready_pct", 100)) >= 100)
+                                    int(tb.get("ready_pct", 100)) >= 100,
+                                    int(tb.get("stall_first_type", 1)) == 7)
     return {"reg_lines": lines, "versions": versions, "events": events,
             "results": results, "ingest": ingest_stats, "clears": clears}
 
@@ -173,7 +340,10 @@ def expected_lines(results):
     """Every word of an event whose trailer decides its outcome carries a ?
     mark, from its header to its trailer. Its track count can differ from
     the lines shown, so a scoreboard skips such an event up to the observed
-    tlast and leaves it to check mode."""
+    tlast and leaves it to check mode. The header of an event that the
+    output buffer may drop whole under backpressure carries a ~ mark, and a
+    scoreboard passes over such an event when the next observed header has
+    another tag."""
     lines = []
     for result in results:
         if result.stalled:
@@ -183,6 +353,8 @@ def expected_lines(results):
             continue
         mark = "" if result.certain else "? "
         lines += [f"{mark}{word:016X}" for word in words]
+        if result.egress is None and not result.room:
+            lines[-len(words)] = "~ " + lines[-len(words)]
     return lines
 
 
@@ -388,13 +560,18 @@ def main(argv=None):
     parser.add_argument("case")
     parser.add_argument("outdir")
     parser.add_argument("--build", default="default", choices=sorted(BUILDS))
+    parser.add_argument("--ready-pct", type=int, help="sink of the run, if not the case's")
+    parser.add_argument("--stall-at-first", type=int)
     args = parser.parse_args(argv)
     build = parse_build(args.build)
     if args.mode == "gen":
         gen(args.case, args.outdir, build)
         return 0
     import lst_check
-    return lst_check.check(args.case, args.outdir, build)
+    sink = {name: value for name, value in (("ready_pct", args.ready_pct),
+                                            ("stall_at_first", args.stall_at_first))
+            if value is not None}
+    return lst_check.check(args.case, args.outdir, build, sink)
 
 
 if __name__ == "__main__":

@@ -280,6 +280,8 @@ class RegisterModel:
         self.shadow = {}
         self.scratch = 0
         self.fit_cmd = 0
+        self.busy_accesses = 0      # later accesses that may still see FIT_CMD busy
+        self.busy_cycle = None      # in the stream, the cycle from which busy is clear
         self.banks = np.zeros((2, FIT_SETS, FIT_PARAMS, FIT_RESIDUALS), dtype=np.int64)
         self.active_bank = 0
         self.latest_bank = 0
@@ -303,6 +305,21 @@ class RegisterModel:
         return (int(self.pending) | int(self.protected) << 1
                 | self.latest_bank << 3 | self.version << 8)
 
+    def busy_unknown(self, op, addr, cycle=None):
+        """An access that sees the fit command busy or not, when the model
+        cannot tell which. In the stream an access planned 8 cycles after
+        the command finds it clear, which is the gap the stress runs keep."""
+        sees = (addr == FIT_CMD or (op == "R" and addr == STATUS)
+                or (op == "W" and FIT_STAGE <= addr < FIT_STAGE + 4 * FIT_RESIDUALS))
+        if not sees:
+            return False
+        if cycle is None or self.busy_cycle is None:
+            return cycle is None and self.busy_accesses > 0
+        return cycle < self.busy_cycle
+
+    def step(self, accesses=1):
+        self.busy_accesses = max(self.busy_accesses - accesses, 0)
+
     def readable(self, addr):
         return (addr in (ID, IP_VERSION, CTRL, STATUS, COMMIT, SCRATCH, FIT_CMD, CONFIG,
                          CONFIG_COPIES)
@@ -321,7 +338,7 @@ class RegisterModel:
         if addr == SCRATCH:
             return 0, self.scratch
         if addr == FIT_CMD:
-            return 0, None
+            return 0, self.fit_cmd
         if addr == CONFIG:
             return 0, self.config_value()
         if addr == CONFIG_COPIES:
@@ -332,7 +349,7 @@ class RegisterModel:
             return 0, self.shadow.get(addr, 0)
         return 1, 0
 
-    def write(self, addr, data, strobe=0xF):
+    def write(self, addr, data, strobe=0xF, cycle=None):
         """Applies a write; returns pslverr."""
         if strobe != 0xF:
             return 1
@@ -341,12 +358,17 @@ class RegisterModel:
                 self.scratch = data & 0xFFFFFFFF
             return 0
         if addr == FIT_CMD:
-            if (data >> 16) & 3 == 3:
+            if (data >> 16) & 3 == 3 or self.protected:
                 return 1
-            self.fit_cmd = data & 0x3033F
+            self.fit_cmd = data & 0x33F
             fit_set = data & 0x3F
             param = (data >> 8) & 3
             inactive = 1 - self.active_bank
+            if (data >> 16) & 3:
+                # Busy clears within 4 cycles and an access takes at least
+                # 2, so only the next two accesses can find it set.
+                self.busy_accesses = 2
+                self.busy_cycle = None if cycle is None else cycle + 8
             if (data >> 16) & 1:
                 for i in range(FIT_RESIDUALS):
                     self.banks[inactive, fit_set, param, i] = to_signed(

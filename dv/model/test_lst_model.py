@@ -215,8 +215,9 @@ class Ingest(unittest.TestCase):
         words.append((200, 5, trailer_word(1), None))
         events, _ = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
         self.assertTrue(events[0].malformed)
-        # the header of 3 on layer 6 closes the open event 1 as malformed
-        self.assertEqual(events[0].malformed_layers, [0, 1, 0, 0, 0, 1])
+        # layer 6 closes 1 on its header of 3, after 3 took the buffer on
+        # layer 1, so that close does not count
+        self.assertEqual(events[0].malformed_layers, [0, 1, 0, 0, 0, 0])
         self.assertIsNone(events[0].fill_cycle)
         self.assertEqual(events[0].cut_cycle, 100)
 
@@ -237,6 +238,99 @@ class Ingest(unittest.TestCase):
         self.assertEqual([e.tag for e in events], [3, 5])
         self.assertEqual(events[0].cut_cycle, 0)
 
+    def test_close_after_a_newer_tag_took_the_buffer(self):
+        words = [(0, layer, header_word(42), None) for layer in range(6)]
+        words += [(5, layer, trailer_word(42), None) for layer in (0, 2, 3, 4, 5)]
+        # layer 3 skips to 46, which cuts 42, then layer 2 closes 42 on 46
+        words += [(20, 2, header_word(46), None), (26, 1, header_word(46), None)]
+        events, _ = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [42, 46])
+        self.assertEqual(events[0].cut_cycle, 20)
+        self.assertFalse(events[0].malformed)
+        self.assertIsNone(events[0].fill_cycle)
+
+    def test_last_place_kept_for_the_oldest_buffer(self):
+        # 1 never fills, and 2 and 4 wait behind it. 6 and 8 would take the
+        # last place without cutting 1, and 9 (one after the rejected 8)
+        # takes the buffer of 1
+        words = [(10 * n, 0, header_word(tag), None) for n, tag in enumerate((1, 2, 4, 6, 8, 9))]
+        events, stats = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [1, 2, 4, 9])
+        self.assertEqual(stats["frame_drops"], 2)
+        self.assertEqual([e.cut_cycle for e in events], [50, 20, None, None])
+
+    def test_last_place_with_heads_of_the_same_cycle(self):
+        # 10 opened first in the cycle is the oldest waiting event: 15 would
+        # take the last place, 14 cuts 10, and 17 would open a fifth
+        words = [(0, layer, header_word(tag), None)
+                 for layer, tag in enumerate((10, 11, 13, 15, 14, 17))]
+        events, stats = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [10, 11, 13, 14])
+        self.assertEqual(stats["frame_drops"], 2)
+        self.assertEqual(events[0].cut_cycle, 0)
+
+    def test_last_place_open_after_a_cut(self):
+        # 10 waits unfilled with 11 behind it; in one cycle 12 cuts 10, so
+        # 13 may take the last place although 10 is still the oldest
+        words = [(0, 0, header_word(10), None), (0, 1, header_word(11), None),
+                 (9, 0, header_word(12), None), (9, 1, header_word(13), None),
+                 (9, 2, header_word(15), None)]
+        events, stats = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [10, 11, 12, 13])
+        self.assertEqual([e.cut_cycle for e in events], [9, 9, None, None])
+        # 15 in the same cycle would open a fifth
+        self.assertEqual(stats["frame_drops"], 1)
+
+    def test_header_of_a_taken_event_again(self):
+        # layer 1 falls behind to 39, resynchronizes on 40 and meets the
+        # event 40 that it has already joined
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(40, layer, [(5, 0)], 0)
+            words += lst_cases.link_words(41, layer, [(5, 0)], 100)
+        words += [(200, 0, header_word(39), None), (201, 0, header_word(40), None),
+                  (202, 0, hit_word(40, 5, 0), None), (203, 0, trailer_word(40), None)]
+        events, stats = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [40, 41])
+        self.assertEqual([len(e.hits[0]) for e in events], [1, 1])
+        self.assertEqual(stats["frame_drops"], 4)
+
+    def test_header_of_an_older_version(self):
+        # every layer takes 60, all but layer 3 take 61, and layer 3 opens 62
+        # with version 2; its later header of 61 (version 1) is refused
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(60, layer, [(5, 0)], 0)
+            if layer != 2:
+                words += lst_cases.link_words(61, layer, [(5, 0)], 300)
+                words += lst_cases.link_words(62, layer, [(5, 0)], 800)
+        words += lst_cases.link_words(62, 2, [(5, 0)], 600)
+        words += [(650, 2, header_word(60), None)] + lst_cases.link_words(61, 2, [(5, 0)], 700)
+        words = sorted(words, key=lambda w: (w[0], w[1]))
+        tables = lst_cases.straight_tables()
+        versions = [(1, tables), (2, tables)]
+        events, stats = lst_core.ingest(words, versions, lambda cycle: int(cycle >= 600), 512)
+        self.assertEqual([(e.tag, e.version) for e in events], [(60, 0), (61, 0), (62, 1)])
+        self.assertEqual(stats["version_rejects"], 1)
+        self.assertIsNone(events[1].fill_cycle)
+        self.assertEqual(events[1].layer_state[2], None)
+        # in one version the same header joins
+        events, stats = lst_core.ingest(words, versions, lambda cycle: 0, 512)
+        self.assertEqual(stats["version_rejects"], 0)
+        self.assertIsNotNone(events[1].fill_cycle)
+
+    def test_fifth_event_by_timing_is_uncertain(self):
+        # layer 1 alone sends headers of 1 to 5 in consecutive cycles: 3 and
+        # 4 cut 1 and 2, and whether those two have started by the header of
+        # 5 is timing
+        words = [(n, 0, header_word(n + 1), None) for n in range(5)]
+        stimulus = {"ops": [], "hits": words}
+        with self.assertRaises(lst_model.Uncertain):
+            lst_model.run_model(stimulus, dict(lst_core.BUILD_DEFAULT))
+        # with 5 two cycles later the first cut event has surely started
+        stimulus["hits"] = words[:4] + [(6, 0, header_word(5), None)]
+        model = lst_model.run_model(stimulus, dict(lst_core.BUILD_DEFAULT))
+        self.assertEqual(len(model["events"]), 5)
 
 class CommitBinding(unittest.TestCase):
     def test_commit_in_the_cycle_of_a_first_header(self):
@@ -246,6 +340,184 @@ class CommitBinding(unittest.TestCase):
         # the commit one cycle before event 1 binds to it, the one in event
         # 2's header cycle binds to event 3
         self.assertEqual([r.version for r in model["results"]], [1, 2, 2, 3])
+
+    @staticmethod
+    def versions_of(words, ops):
+        words = sorted(words, key=lambda w: (w[0], w[1]))
+        tables = lst_cases.straight_tables()
+        ops = lst_gen.program_ops(tables, None) + ops
+        model = lst_model.run_model({"ops": ops, "hits": words, "commit_exact": True},
+                                    lst_core.BUILD_DEFAULT)
+        return model, {r.event.tag: r.version for r in model["results"]}
+
+    @staticmethod
+    def commit(cycle):
+        return {"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": cycle}
+
+    def lost_event(self, resync=False):
+        """Every layer takes 40, layer 1 loses 41 and sends 42 before the
+        other layers send 41, then 42 and 43 follow on every layer."""
+        track = [[(27, 0)], [(3, 0)], [(30, 0)], [], [], []]
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(40, layer, track[layer], 0)
+            words += lst_cases.link_words(43, layer, track[layer], 900)
+            if layer:
+                words += lst_cases.link_words(41, layer, track[layer], 300)
+                words += lst_cases.link_words(42, layer, track[layer], 600)
+        words += lst_cases.link_words(42, 0, track[0], 200)
+        if resync:
+            words.append((320, 0, header_word(40), None))
+            words += lst_cases.link_words(41, 0, track[0], 321)
+        return words
+
+    def test_commit_after_an_early_header(self):
+        # 41 opens behind 42, which owns the other buffer, so the commit
+        # waits for 43
+        for cycle in (250, 300):
+            model, versions = self.versions_of(self.lost_event(), [self.commit(cycle)])
+            self.assertEqual([r.event.tag for r in model["results"]], [40, 42, 41, 43])
+            self.assertEqual(versions, {40: 1, 42: 1, 41: 1, 43: 2}, cycle)
+            self.assertEqual(model["results"][2].tracks, [])
+        # before the early header it binds to 42, and 41 follows
+        _, versions = self.versions_of(self.lost_event(), [self.commit(150)])
+        self.assertEqual(versions, {40: 1, 42: 2, 41: 2, 43: 2})
+
+    def test_commit_after_an_early_header_with_resync(self):
+        model, versions = self.versions_of(self.lost_event(resync=True), [self.commit(250)])
+        self.assertEqual(versions, {40: 1, 42: 1, 41: 1, 43: 2})
+        self.assertEqual(len(model["results"][2].tracks), 1)
+        self.assertEqual(model["ingest"]["frame_drops"], 1)
+
+    def test_older_version_refused_after_a_resync(self):
+        # layer 3 loses 61 and opens 62, to which the commit binds, then
+        # resynchronizes on 60 and 61: its 61 is refused, so 61 waits
+        # unfilled until 63 cuts it
+        track = [[(27, 0)], [(3, 0)], [(30, 0)], [], [], []]
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(60, layer, track[layer], 0)
+            words += lst_cases.link_words(63, layer, track[layer], 1100)
+            if layer != 2:
+                words += lst_cases.link_words(61, layer, track[layer], 300)
+                words += lst_cases.link_words(62, layer, track[layer], 800)
+        words += lst_cases.link_words(62, 2, track[2], 600)
+        words += [(650, 2, header_word(60), None)] + lst_cases.link_words(61, 2, track[2], 700)
+        model, versions = self.versions_of(words, [self.commit(500)])
+        self.assertEqual(versions, {60: 1, 61: 1, 62: 2, 63: 2})
+        self.assertEqual(model["ingest"]["version_rejects"], 1)
+        cut = model["results"][1]
+        self.assertEqual((cut.event.tag, cut.cut, cut.tracks), (61, True, []))
+        self.assertEqual(len(model["results"][2].tracks), 1)
+
+    def test_protection_until_every_layer_switched(self):
+        # layer 1 opens 62 while 61 waits for the other layers, and layer 6
+        # loses 62 to 64 and switches only on its header of 65
+        words = []
+        for layer in range(6):
+            gap = 1 if layer == 0 else 300
+            words += lst_cases.link_words(60, layer, [(5, 0)], 0)
+            words += lst_cases.link_words(61, layer, [(5, 0)], 480, gap=gap)
+            if layer != 5:
+                for n, tag in enumerate((62, 63, 64)):
+                    words += lst_cases.link_words(tag, layer, [(5, 0)], 500 + gap + 300 * n)
+        words += lst_cases.link_words(65, 5, [(5, 0)], 5000)
+        write = {"op": "W", "addr": lst_regs.DUP_N, "data": 5}
+        ops = [self.commit(500), dict(write, cycle=3000), dict(write, cycle=5100)]
+        model, versions = self.versions_of(words, ops)
+        self.assertEqual(versions[62], 2)
+        self.assertTrue(model["results"][2].cut)
+        self.assertEqual(model["reg_lines"][-2:], ["@3000 WE 03D4 00000005",
+                                                   "@5100 W 03D4 00000005"])
+        # at the header of 65 the block may not have switched yet
+        with self.assertRaises(lst_model.Uncertain):
+            self.versions_of(words, [self.commit(500), dict(write, cycle=5005)])
+        # bound to 62 and still protected: no longer pending, new version
+        status = {"op": "R", "addr": lst_regs.STATUS, "cycle": 3000}
+        model, _ = self.versions_of(words, [self.commit(500), status])
+        self.assertEqual(model["reg_lines"][-1], "@3000 R 000C 0000020A")
+
+    def test_status_while_pending(self):
+        # the commit at 250 binds to 43 at cycle 900: pending before it,
+        # with the old version
+        status = {"op": "R", "addr": lst_regs.STATUS}
+        for cycle, shown in ((400, "0000010B"), (890, None), (905, None)):
+            ops = [self.commit(250), dict(status, cycle=cycle)]
+            if shown is None:
+                with self.assertRaises(lst_model.Uncertain):
+                    self.versions_of(self.lost_event(), ops)
+            else:
+                model, _ = self.versions_of(self.lost_event(), ops)
+                self.assertEqual(model["reg_lines"][-1], f"@{cycle} R 000C {shown}")
+        # whether bit 3 follows a bank swap before its bind is not given
+        swap = dict(self.commit(250), data=3)
+        with self.assertRaises(lst_model.Uncertain):
+            self.versions_of(self.lost_event(), [swap, dict(status, cycle=400)])
+
+    def test_idle_rule(self):
+        # pending while 40 is in flight; once it has left, the shadow is free
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(40, layer, [(5, 0)], 0, gap=20)
+            words += lst_cases.link_words(41, layer, [(5, 0)], 3000)
+        ops = [self.commit(10),
+               {"op": "R", "addr": lst_regs.STATUS, "cycle": 1000},
+               {"op": "W", "addr": lst_regs.DUP_N, "data": 5, "cycle": 1010},
+               self.commit(1020)]
+        model, versions = self.versions_of(words, ops)
+        self.assertEqual(versions, {40: 1, 41: 3})
+        self.assertEqual(model["reg_lines"][-3:], ["@1000 R 000C 00000208",
+                                                   "@1010 W 03D4 00000005",
+                                                   "@1020 W 0010 00000001"])
+        # still in flight: refused
+        ops[1:] = [{"op": "W", "addr": lst_regs.DUP_N, "data": 5, "cycle": 12}]
+        model, versions = self.versions_of(words, ops)
+        self.assertEqual(model["reg_lines"][-1], "@12 WE 03D4 00000005")
+        self.assertEqual(versions, {40: 1, 41: 2})
+
+    def test_header_in_the_commit_cycle(self):
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(40, layer, [], 0)
+        words.append((500, 3, header_word(200), None))
+        words.sort(key=lambda w: (w[0], w[1]))
+        tables = lst_cases.straight_tables()
+        events, stream = lst_core.ingest(words, [(1, tables)], lambda cycle: 0, 512)
+        model = lst_model.run_model({"ops": [], "hits": words}, lst_core.BUILD_DEFAULT)
+        results = model["results"]
+        # nothing in flight: at once, or in the next cycle after a rejected header
+        self.assertEqual(lst_model.commit_binding(499, events, results, stream),
+                         (None, None, (499, 499)))
+        self.assertEqual(lst_model.commit_binding(500, events, results, stream),
+                         (None, None, (501, 501)))
+
+    def test_owner_that_may_be_freed(self):
+        owner = lst_core.Event(40, 0, 0)
+        opened = lst_core.Event(39, 100, 0)
+        opening = {"cycle": 100, "events": [opened], "owners": [owner, None]}
+        self.assertFalse(lst_model.tag_ahead(opening))
+        owner.all_headers_cycle = 50
+        self.assertIsNone(lst_model.tag_ahead(opening))
+        opened.tag = 41
+        self.assertTrue(lst_model.tag_ahead(opening))
+
+    def test_window_after_an_unprocessed_event(self):
+        # 40 is malformed on layer 2 and leaves duplicate removal at least
+        # 8 cycles after its fill, at most the model's bound after it
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(40, layer, [(5, 0)], 0)
+            words += lst_cases.link_words(41, layer, [(5, 0)], 3000)
+        words = [w if w[:2] != (1, 1) else (1, 1, hit_word(7, 5, 0), None) for w in words]
+        write = {"op": "W", "addr": lst_regs.DUP_N, "data": 5}
+        model, _ = self.versions_of(words, [self.commit(2), dict(write, cycle=6)])
+        self.assertTrue(model["results"][0].event.malformed)
+        self.assertEqual(model["reg_lines"][-1], "@6 WE 03D4 00000005")
+        with self.assertRaises(lst_model.Uncertain):
+            self.versions_of(words, [self.commit(20), dict(write, cycle=30)])
+        model, versions = self.versions_of(words, [self.commit(20), dict(write, cycle=400)])
+        self.assertEqual(model["reg_lines"][-1], "@400 W 03D4 00000005")
+        self.assertEqual(versions, {40: 1, 41: 2})
 
 
 class CounterTiming(unittest.TestCase):
@@ -310,6 +582,63 @@ class Registers(unittest.TestCase):
         self.assertEqual(regs.write(lst_regs.DUP_N, 1), 1)
         self.assertEqual(regs.write(lst_regs.COMMIT, 1), 1)
         self.assertEqual(regs.write(lst_regs.SCRATCH, 1), 0)
+        self.assertEqual(regs.write(lst_regs.FIT_CMD, 2), 1)
+
+    def test_options_and_busy_command(self):
+        ops = [{"op": "W", "addr": lst_regs.FIT_CMD, "data": 5 | 1 << 8 | 1 << 16},
+               {"op": "R", "addr": lst_regs.FIT_CMD, "idle": 4, "prot": 5},
+               {"op": "W", "addr": lst_regs.SCRATCH, "data": 1, "strb": 0x7}]
+        lines = lst_model.run_ops(ops, lst_core.BUILD_DEFAULT)[0]
+        self.assertEqual(lines[1:], ["R 0018 00000105 prot=5 idle=4",
+                                     "WE 0014 00000001 strb=7"])
+        with self.assertRaises(lst_model.Uncertain):
+            lst_model.run_ops(ops[:1] + [{"op": "R", "addr": lst_regs.FIT_CMD, "idle": 3}],
+                              lst_core.BUILD_DEFAULT)
+        with self.assertRaises(lst_model.Uncertain):
+            lst_model.run_ops(ops[:1] + [{"op": "W", "addr": lst_regs.FIT_STAGE, "data": 0}],
+                              lst_core.BUILD_DEFAULT)
+
+
+    def test_fit_command_refused_while_protected(self):
+        regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
+        regs.write(lst_regs.FIT_STAGE, 0x155)
+        regs.protected = True
+        self.assertEqual(regs.write(lst_regs.FIT_CMD, 5 | 2 << 8 | 1 << 16), 1)
+        self.assertEqual(regs.read(lst_regs.FIT_CMD), (0, 0))
+        self.assertFalse(regs.banks.any())
+        regs.protected = False
+        self.assertEqual(regs.write(lst_regs.FIT_CMD, 5 | 2 << 8 | 1 << 16), 0)
+        self.assertEqual(regs.banks[1, 5, 2, 0], 0x155)
+
+    def test_fit_command_reads_and_busy(self):
+        command = {"op": "W", "addr": lst_regs.FIT_CMD, "data": 0x3F | 3 << 8 | 1 << 17}
+        scratch = {"op": "R", "addr": lst_regs.SCRATCH}
+        # set and parameter read back, row bits read 0, busy clear after two accesses
+        lines, _, _, _ = lst_model.run_ops(
+            [command, scratch, scratch, {"op": "R", "addr": lst_regs.FIT_CMD},
+             {"op": "R", "addr": lst_regs.STATUS}], lst_core.BUILD_DEFAULT)
+        self.assertEqual(lines[3:], ["R 0018 0000033F", "R 000C 00000000"])
+        for addr in (lst_regs.FIT_CMD, lst_regs.STATUS):
+            with self.assertRaises(lst_model.Uncertain):
+                lst_model.run_ops([command, {"op": "R", "addr": addr}], lst_core.BUILD_DEFAULT)
+        with self.assertRaises(lst_model.Uncertain):
+            lst_model.run_ops([command, scratch, {"op": "W", "addr": lst_regs.FIT_STAGE + 8,
+                                                  "data": 1}], lst_core.BUILD_DEFAULT)
+        # in the stream, an access planned 8 cycles after the command finds it clear
+        timed = dict(command, cycle=100)
+        for cycle, clear in ((104, False), (108, True)):
+            ops = [timed, {"op": "R", "addr": lst_regs.STATUS, "cycle": cycle}]
+            if clear:
+                lines, _, _, _ = lst_model.run_ops(ops, lst_core.BUILD_DEFAULT, [], [])
+                self.assertEqual(lines[-1], f"@{cycle} R 000C 00000000")
+            else:
+                with self.assertRaises(lst_model.Uncertain):
+                    lst_model.run_ops(ops, lst_core.BUILD_DEFAULT, [], [])
+        # a write without a row command only sets the fields
+        regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
+        self.assertEqual(regs.write(lst_regs.FIT_CMD, 0x8000_0207), 0)
+        self.assertEqual(regs.read(lst_regs.FIT_CMD), (0, 0x207))
+        self.assertFalse(regs.busy_unknown("R", lst_regs.FIT_CMD))
 
 
 class Builds(unittest.TestCase):
@@ -335,6 +664,11 @@ class Builds(unittest.TestCase):
         self.assertEqual(regs.read(lst_regs.CONFIG_COPIES), (0, 0x00654321))
         self.assertEqual(regs.write(lst_regs.CONFIG_COPIES, 0), 1)
         self.assertEqual(regs.read(0x0024), (1, 0))
+
+    def test_default_build_reads_as_specified(self):
+        regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
+        self.assertEqual(regs.read(lst_regs.CONFIG), (0, 0x02000147))
+        self.assertEqual(regs.read(lst_regs.CONFIG_COPIES), (0, 0x00111122))
 
     def test_register_case_on_every_build(self):
         with open(os.path.join(CASES, "registers.json")) as f:
@@ -625,10 +959,66 @@ class CheckMode(unittest.TestCase):
         code, _ = self.run_check("egress_full", out)
         self.assertEqual(code, 1)
 
+    def test_event_dropped_under_backpressure(self):
+        out, model = self.gen("curved_10")
+        with open(os.path.join(out, "expect.txt")) as f:
+            lines = f.read().splitlines()
+        headers = [line for line in lines if int(line.split()[-1], 16) >> 61 == 1]
+        self.assertEqual(len(headers), len(model["results"]))
+        self.assertTrue(all(line.startswith("~ ") for line in headers))
+        # the fourth event is missing, as a sink that the case does not
+        # stall can make it when the run holds tready low
+        words = []
+        cycles = []
+        for n, result in enumerate(model["results"]):
+            if n != 3:
+                words += result.words()
+                cycles += [result.ready] * len(result.words())
+        rows = sum(2 + len(r.tracks) for r in model["results"][:3])
+        path = os.path.join(CASES, "curved_10.json")
+
+        def verdict(sink, rows_max, stamped, counted=1):
+            self.write_observed(out, words, model, {"TOT_DROPPED": counted})
+            if stamped:
+                with open(os.path.join(out, "observed.txt"), "w") as f:
+                    for word, cycle in zip(words, cycles):
+                        f.write(f"{word:016X} # {cycle}\n")
+            saved = lst_core.OUTPUT_ROWS
+            lst_core.OUTPUT_ROWS = rows_max
+            try:
+                with contextlib.redirect_stdout(io.StringIO()) as stdout:
+                    code = lst_check.check(path, out, lst_core.BUILD_DEFAULT, sink)
+            finally:
+                lst_core.OUTPUT_ROWS = saved
+            return code, stdout.getvalue()
+
+        # allowed only when the earlier events can fill all but one row
+        self.assertLess(rows, lst_core.OUTPUT_ROWS - 1)
+        for sink, rows_max, stamped, expected in (
+                ({"ready_pct": 50}, rows + 1, False, 0),
+                ({"ready_pct": 50}, rows + 2, False, 1),
+                ({"ready_pct": 50}, lst_core.OUTPUT_ROWS, False, 1),
+                ({"ready_pct": 50}, rows + 1, True, 1),
+                ({}, rows + 1, False, 1)):
+            code, text = verdict(sink, rows_max, stamped)
+            self.assertEqual(code, expected, (sink, rows_max, stamped, text))
+
+        # the drop must be counted
+        code, text = verdict({"ready_pct": 50}, rows + 1, False, counted=0)
+        self.assertEqual(code, 1, text)
+
+    def test_drops_after_clear(self):
+        out, model = self.gen("curved_10")
+        results = model["results"]
+        clear = results[4].ready
+        low, high = lst_check.drops_after_clear(clear, [results[1], results[4], results[8]])
+        self.assertEqual(low, 1)
+        self.assertIn(high, (2, 3))
+
     def test_reset_probe(self):
         out, model = self.gen("straight_example")
         with open(os.path.join(out, "reset_expect.txt")) as f:
-            words = [int(line, 16) for line in f]
+            words = [int(line.split()[-1], 16) for line in f]
         self.assertEqual(len(words), 2)
         trailer = lst_core.decode_trailer(words[1])
         self.assertEqual((trailer["tag"], trailer["prefixes"], trailer["tracks"]), (0, (1, 1), 0))

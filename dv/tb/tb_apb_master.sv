@@ -26,6 +26,7 @@ module tb_apb_master #(
   logic        [15:0] request_addr;
   logic        [31:0] request_wdata;
   logic        [ 3:0] request_strb;
+  logic        [ 2:0] request_prot;
   bit                 response;
   logic        [31:0] response_rdata;
   logic               response_error;
@@ -54,7 +55,7 @@ module tb_apb_master #(
       pwrite  = request_write;
       pwdata  = request_write ? request_wdata : 32'h0;
       pstrb   = request_write ? request_strb : 4'h0;
-      pprot   = 3'b000;
+      pprot   = request_prot;
       psel    = 1'b1;
       penable = 1'b0;
       @(negedge clk);
@@ -91,10 +92,20 @@ module tb_apb_master #(
   task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic error,
                           output bit done);
+    transfer_with(write, addr, wdata, strb, 3'b000, 0, rdata, error, done);
+  endtask
+
+  // A transfer with its protection bits, after idle cycles with psel low
+  task automatic transfer_with(input bit write, input logic [15:0] addr,
+                               input logic [31:0] wdata, input logic [3:0] strb,
+                               input logic [2:0] prot, input int idle, output logic [31:0] rdata,
+                               output logic error, output bit done);
+    repeat (idle) @(posedge clk);
     request_write = write;
     request_addr  = addr;
     request_wdata = wdata;
     request_strb  = strb;
+    request_prot  = prot;
     response      = 1'b0;
     request       = 1'b1;
     wait (response);

@@ -184,8 +184,8 @@ module tb_top #(
   // OUTPUT MONITOR
   always @(posedge clk) begin
     if (block_ready && m_trk_tvalid && m_trk_tready) begin
-      if (probe != null) probe.observe(m_trk_tdata, m_trk_tlast);
-      else if (sb != null) sb.observe(m_trk_tdata, m_trk_tlast);
+      if (probe != null) probe.observe(m_trk_tdata, m_trk_tlast, current_cycle());
+      else if (sb != null) sb.observe(m_trk_tdata, m_trk_tlast, current_cycle());
     end
   end
 
@@ -228,7 +228,8 @@ module tb_top #(
     bit          done;
     bit          write;
     write = (op.kind == APB_WRITE || op.kind == APB_WRITE_REFUSED);
-    u_apb.transfer(write, op.addr, op.data, 4'hF, rdata, error, done);
+    u_apb.transfer_with(write, op.addr, op.data, write ? op.strb : 4'h0, op.prot, op.idle, rdata,
+                        error, done);
     case (op.kind)
       APB_WRITE: sb.note(done && !error, $sformatf("'%s': pslverr %0b", op.text, error));
       APB_WRITE_REFUSED: sb.note(done && error, $sformatf("'%s': write not refused", op.text));
@@ -339,7 +340,8 @@ module tb_top #(
     while (current_cycle() < reset_at) @(negedge clk);
     ops_abort = 1'b1;
     rst_n = 1'b0;
-    $display("INFO reset asserted in stream cycle %0d", current_cycle());
+    $display("INFO reset asserted in stream cycle %0d, output tvalid %0b tready %0b word type %0d",
+             current_cycle(), m_trk_tvalid, m_trk_tready, m_trk_tdata[63:61]);
     wait_cycles(reset_cycles);
     sb.check_head_and_clear();
     play <= 1'b0;
@@ -471,11 +473,13 @@ module tb_top #(
     if (case_path != "" && arg_int("check", 1) != 0) begin
       if (case_path[0] != "/") case_path = {root, "/", case_path};
       command = $sformatf(
-          "python3 %s/dv/model/lst_model.py check %s %s --build %s",
+          "python3 %s/dv/model/lst_model.py check %s %s --build %s --ready-pct %0d --stall-at-first %0d",
           root,
           case_path,
           dir,
-          model_build()
+          model_build(),
+          arg_int("ready_pct", 100),
+          arg_int("stall_at_first", 0)
       );
       $display("INFO %s", command);
       $fflush();
@@ -505,6 +509,7 @@ module tb_top #(
     reset_checked = 1'b0;
     run_over = 1'b0;
     sb = new();
+    sb.drops_allowed = arg_int("ready_pct", 100) < 100 || arg_int("stall_at_first", 0) > 0;
     dir = run_dir();
     max_cycles = arg_int("max_cycles", 1000000);
     drain_cycles = arg_int("drain_cycles", 5000);
@@ -540,7 +545,7 @@ module tb_top #(
 
     // Drain
     drain_start = cycle;
-    while (sb.events_observed < sb.events_expected() && cycle - drain_start < drain_cycles) begin
+    while (sb.events_done() < sb.events_expected() && cycle - drain_start < drain_cycles) begin
       @(posedge clk);
     end
     wait_cycles(TAIL_CYCLES);

@@ -1,6 +1,7 @@
 package tb_top_pkg;
 
   localparam int NUM_LAYERS = 6;
+  localparam int WORD_TYPE_HEADER = 1;
   localparam int WORD_TYPE_TRAILER = 7;
   localparam int SHOWN_MISMATCHES = 20;
 
@@ -31,6 +32,14 @@ package tb_top_pkg;
     return dir;
   endfunction
 
+  // Index of the first '=' after the first character, 0 when there is none
+  function automatic int equals_at(string token);
+    for (int i = 1; i < token.len(); i++) begin
+      if (token[i] == "=") return i;
+    end
+    return 0;
+  endfunction
+
   function automatic void load_file_args();
     int    fd;
     string line;
@@ -48,13 +57,7 @@ package tb_top_pkg;
       if (words.size() == 0) continue;
       token = words[0];
       if (token.len() < 2 || token[0] != "+") continue;
-      split = 0;
-      for (int i = 1; i < token.len(); i++) begin
-        if (token[i] == "=") begin
-          split = i;
-          break;
-        end
-      end
+      split = equals_at(token);
       if (split == 0) file_args[token.substr(1, token.len()-1)] = "1";
       else file_args[token.substr(1, split-1)] = token.substr(split + 1, token.len() - 1);
     end
@@ -148,8 +151,32 @@ package tb_top_pkg;
     longint       cycle;  // -1 before the hit stream
     logic [15:0]  addr;
     logic [31:0]  data;
+    logic [3:0]   strb;   // write strobes, all four unless given
+    logic [2:0]   prot;
+    int           idle;   // idle cycles before the setup phase
     string        text;
   } apb_op_t;
+
+  // An option token of a register line, key=value with a hex value
+  function automatic bit apb_option(string token, ref apb_op_t op);
+    int    split;
+    string key;
+    int    value;
+    split = equals_at(token);
+    if (split == 0) return 1'b0;
+    key = token.substr(0, split - 1);
+    if (split + 1 >= token.len() || $sscanf(token.substr(split + 1, token.len() - 1), "%h", value)
+        != 1) begin
+      return 1'b0;
+    end
+    case (key)
+      "strb":  op.strb = 4'(value);
+      "prot":  op.prot = 3'(value);
+      "idle":  op.idle = value;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
 
   function automatic bit load_regs(string path, ref apb_op_t ops[$]);
     int      fd;
@@ -157,8 +184,10 @@ package tb_top_pkg;
     string   token [$];
     int      count;
     int      first;
+    int      fields;
     apb_op_t op;
     bit      ok;
+    bit      options_ok;
     ok = 1'b1;
     ops.delete();
     fd = $fopen(path, "r");
@@ -175,6 +204,9 @@ package tb_top_pkg;
       first = 0;
       op.cycle = -1;
       op.data = '0;
+      op.strb = 4'hF;
+      op.prot = 3'd0;
+      op.idle = 0;
       op.text = line;
       if (line.len() > 0 && line[line.len()-1] == "\n") op.text = line.substr(0, line.len() - 2);
       if (token[0][0] == "@") begin
@@ -186,6 +218,19 @@ package tb_top_pkg;
         ok = 1'b0;
         continue;
       end
+      // Options follow the address and data
+      fields = count;
+      options_ok = 1'b1;
+      while (fields > first + 2 && apb_option(token[fields-1], op)) fields--;
+      for (int i = first + 1; i < fields; i++) begin
+        if (equals_at(token[i]) != 0) options_ok = 1'b0;
+      end
+      if (!options_ok) begin
+        $display("ERROR %s: bad option in '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      count = fields;
       void'($sscanf(token[first+1], "%h", op.addr));
       if (count - first >= 3) void'($sscanf(token[first+2], "%h", op.data));
       case (token[first])
@@ -221,9 +266,14 @@ package tb_top_pkg;
 
     expect_line_t        expected             [$];
     int                  event_first          [$];  // index of the first line of each event
+    bit                  event_optional       [$];  // may be dropped whole by the output buffer
     logic         [63:0] observed             [$];
+    longint              observed_cycle       [$];  // stream cycle of each observed word
+    bit                  drops_allowed;                // the sink applies backpressure
     int                  observed_event_first;
     int                  events_observed;
+    int                  events_skipped;
+    int                  expected_next;              // expected event of the next observed one
     int                  passed;
     int                  failed;
     int                  shown;
@@ -233,12 +283,14 @@ package tb_top_pkg;
       string        line;
       string        words          [$];
       string        first;
-      string        second;
       int           count;
+      int           mark;
       expect_line_t entry;
       bit           at_event_start;
+      bit           optional;
       expected.delete();
       event_first.delete();
+      event_optional.delete();
       at_event_start = 1'b1;
       fd = $fopen(path, "r");
       if (fd == 0) begin
@@ -251,15 +303,25 @@ package tb_top_pkg;
         split_words(line, words);
         count = words.size();
         if (count < 1) continue;
-        first = words[0];
-        if (count > 1) second = words[1];
-        entry.skip = (first == "?");
-        if (entry.skip && count < 2) begin
+        // Marks before the word: ~ on a header line, ? on any line
+        mark = 0;
+        optional = 1'b0;
+        entry.skip = 1'b0;
+        while (mark < count - 1 && (words[mark] == "~" || words[mark] == "?")) begin
+          if (words[mark] == "~") optional = 1'b1;
+          else entry.skip = 1'b1;
+          mark++;
+        end
+        first = words[mark];
+        if (first == "~" || first == "?" || (optional && !at_event_start)) begin
           $display("ERROR %s: bad line '%s'", path, line);
           return 1'b0;
         end
-        void'($sscanf(entry.skip ? second : first, "%h", entry.word));
-        if (at_event_start) event_first.push_back(expected.size());
+        void'($sscanf(first, "%h", entry.word));
+        if (at_event_start) begin
+          event_first.push_back(expected.size());
+          event_optional.push_back(optional);
+        end
         expected.push_back(entry);
         at_event_start = (entry.word[63:61] == 3'(WORD_TYPE_TRAILER));
       end
@@ -273,6 +335,10 @@ package tb_top_pkg;
 
     function automatic int events_expected();
       return event_first.size();
+    endfunction
+
+    function automatic int events_done();
+      return expected_next;
     endfunction
 
     function automatic void note(bit ok, string message);
@@ -352,14 +418,29 @@ package tb_top_pkg;
       end
     endfunction
 
-    function automatic void observe(logic [63:0] word, logic last);
+    // An event that the output buffer may have dropped whole is passed over
+    // when the next observed header carries another tag. Without backpressure
+    // nothing is passed over. The model check after the run decides whether
+    // each drop was allowed, from the cycles in which the words left.
+    function automatic void skip_dropped(logic [7:0] tag);
+      while (drops_allowed && expected_next < event_first.size() && event_optional[expected_next] &&
+             expected[event_first[expected_next]].word[60:53] != tag) begin
+        expected_next++;
+        events_skipped++;
+      end
+    endfunction
+
+    function automatic void observe(logic [63:0] word, logic last, longint cycle);
       int word_index;
       word_index = observed.size() - observed_event_first;
+      if (word_index == 0 && word[63:61] == 3'(WORD_TYPE_HEADER)) skip_dropped(word[60:53]);
       observed.push_back(word);
+      observed_cycle.push_back(cycle);
       note(last === (word[63:61] == 3'(WORD_TYPE_TRAILER)), $sformatf(
-           "event %0d word %0d: tlast %0b on word %016h", events_observed, word_index, last, word));
+           "event %0d word %0d: tlast %0b on word %016h", expected_next, word_index, last, word));
       if (last) begin
-        compare_event(events_observed);
+        compare_event(expected_next);
+        expected_next++;
         events_observed++;
         observed_event_first = observed.size();
       end
@@ -372,14 +453,14 @@ package tb_top_pkg;
       int first;
       int partial;
       partial = observed.size() - observed_event_first;
-      if (partial > 0 && events_observed < event_first.size()) begin
-        first = event_first[events_observed];
-        for (int i = 0; i < partial && i < expected_size(events_observed); i++) begin
+      if (partial > 0 && expected_next < event_first.size()) begin
+        first = event_first[expected_next];
+        for (int i = 0; i < partial && i < expected_size(expected_next); i++) begin
           if (expected[first+i].skip) break;
           note(observed[observed_event_first+i] === expected[first+i].word, $sformatf(
                "%s before reset: expected %016h observed %016h",
                word_place(
-                   events_observed, i, expected[first].word[60:53]
+                   expected_next, i, expected[first].word[60:53]
                ),
                expected[first+i].word,
                observed[observed_event_first+i]
@@ -388,8 +469,11 @@ package tb_top_pkg;
       end
       $display("INFO %0d events and %0d words observed before reset", events_observed, partial);
       observed.delete();
+      observed_cycle.delete();
       observed_event_first = 0;
       events_observed = 0;
+      events_skipped = 0;
+      expected_next = 0;
     endfunction
 
     function automatic void finish();
@@ -400,10 +484,16 @@ package tb_top_pkg;
              observed.size() - observed_event_first
              ));
       end
-      for (int e = events_observed; e < event_first.size(); e++) begin
+      for (int e = expected_next; e < event_first.size(); e++) begin
+        if (drops_allowed && event_optional[e]) begin
+          events_skipped++;
+          continue;
+        end
         note(1'b0, $sformatf(
              "%s: event missing", word_place(e, 0, expected[event_first[e]].word[60:53])));
       end
+      if (events_skipped > 0)
+        $display("INFO %0d expected events not observed, left to the model check", events_skipped);
     endfunction
 
     function automatic void write_observed(string path);
@@ -416,7 +506,7 @@ package tb_top_pkg;
       foreach (observed[i]) begin
         string text;
         text = $sformatf("%016h", observed[i]);
-        $fdisplay(fd, "%s", text.toupper());
+        $fdisplay(fd, "%s # %0d", text.toupper(), observed_cycle[i]);
       end
       $fclose(fd);
     endfunction

@@ -1,0 +1,288 @@
+import lst_cases
+import lst_gen
+import lst_regs
+from lst_cases import layer_event, stimulus, straight_tables
+
+ADDRESS_SPACE = 0x10000
+FULL_STROBE = 0xF
+SETTLE_IDLE = 6     # idle cycles that let a FIT_CMD command finish
+
+READ_ONLY = (lst_regs.ID, lst_regs.IP_VERSION, lst_regs.STATUS, lst_regs.CONFIG,
+             lst_regs.CONFIG_COPIES)
+CONTROL = READ_ONLY + (lst_regs.CTRL, lst_regs.COMMIT, lst_regs.SCRATCH, lst_regs.FIT_CMD)
+
+
+# HELPERS
+
+def read(addr, **options):
+    return {"op": "R", "addr": addr, **options}
+
+
+def write(addr, data, **options):
+    return {"op": "W", "addr": addr, "data": data, **options}
+
+
+def mapped_addresses():
+    return sorted(set(CONTROL) | set(lst_regs.COUNTERS) | set(lst_regs.TABLE_MASK))
+
+
+def documented_reads(case):
+    """Reads of CONFIG and CONFIG_COPIES that expect the values the
+    specification gives for a build, where it gives them."""
+    ops = []
+    for addr, key in ((lst_regs.CONFIG, "config"), (lst_regs.CONFIG_COPIES, "copies")):
+        values = {build: int(pair[key], 16) for build, pair in case.get("documented", {}).items()}
+        ops.append(read(addr, documented=values))
+    return ops
+
+
+def pattern(addr, salt):
+    """A value that differs between neighbouring registers in every field."""
+    value = (addr * 0x9E3779B1 + salt * 0x7F4A7C15) & 0xFFFFFFFF
+    return value ^ (value >> 15) ^ (addr << 18) & 0xFFFFFFFF
+
+
+def empty_event(tag, start):
+    return layer_event(tag, [[], [], [], [], [], []], start)
+
+
+def track_event(tag, start, gap=1):
+    """The straight example's real track of engine A, with a fake one."""
+    return layer_event(tag, [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []], start,
+                       gap)
+
+
+# REGISTER MAP
+
+def case_register_map(case, rng):
+    """Every mapped register after reset, every read-only and table register
+    written and read back, every unmapped word address read and written, and
+    every mapped register read again."""
+    ops = [read(lst_regs.ID), read(lst_regs.IP_VERSION)]
+    ops += documented_reads(case)
+    ops += [read(addr) for addr in mapped_addresses()]
+
+    # Read-only registers keep their value
+    read_only = list(READ_ONLY) + sorted(lst_regs.COUNTERS)
+    for addr in read_only:
+        ops += [write(addr, 0xFFFFFFFF), read(addr)]
+
+    # Write-only and command registers
+    ops += [write(lst_regs.CTRL, 0xFFFFFFFF), read(lst_regs.CTRL),
+            write(lst_regs.COMMIT, 0x00000000), write(lst_regs.COMMIT, 0xFFFFFFFE),
+            read(lst_regs.COMMIT), read(lst_regs.STATUS)]
+    ops += [write(lst_regs.FIT_CMD, 0xFFFFFFFF), read(lst_regs.FIT_CMD),
+            write(lst_regs.FIT_CMD, 0xFFFCFFFF), read(lst_regs.FIT_CMD, idle=SETTLE_IDLE),
+            read(lst_regs.STATUS)]
+    for data in (0xFFFFFFFF, 0x00000000, 0x80000001, 0x5A5AA5A5):
+        ops += [write(lst_regs.SCRATCH, data), read(lst_regs.SCRATCH)]
+
+    # Table registers: all ones, then two patterns that tell every
+    # register from its neighbours
+    tables = sorted(lst_regs.TABLE_MASK)
+    for salt in (None, 1, 2):
+        for addr in tables:
+            ops.append(write(addr, 0xFFFFFFFF if salt is None else pattern(addr, salt)))
+        ops += [read(addr) for addr in tables]
+
+    # Unmapped word addresses
+    mapped = set(mapped_addresses())
+    for addr in range(0, ADDRESS_SPACE, 4):
+        if addr not in mapped:
+            ops += [read(addr), write(addr, 0xFFFFFFFF)]
+
+    # Nothing moved
+    ops += [read(addr) for addr in mapped_addresses()]
+
+    tables = straight_tables()
+    ops += lst_gen.program_ops(tables, None)
+    words = track_event(1, 0)
+    return stimulus(tables, ops, words)
+
+
+def case_register_unaligned(case, rng):
+    """Byte addresses inside a mapped word are not mapped."""
+    ops = [write(lst_regs.SCRATCH, 0x0BADF00D), write(lst_regs.DUP_N, 5),
+           write(lst_regs.map_addr(0, 0), 0x8F030F01)]
+    for base in (lst_regs.ID, lst_regs.CTRL, lst_regs.COMMIT, lst_regs.SCRATCH,
+                 lst_regs.DUP_N, lst_regs.map_addr(0, 0), lst_regs.COUNTER_ADDR["TOT_EVENTS"]):
+        for offset in (1, 2, 3):
+            ops += [read(base + offset), write(base + offset, 0xFFFFFFFF)]
+    ops += [read(lst_regs.SCRATCH), read(lst_regs.DUP_N), read(lst_regs.map_addr(0, 0)),
+            read(lst_regs.STATUS)]
+    tables = straight_tables()
+    ops += lst_gen.program_ops(tables, None)
+    return stimulus(tables, ops, track_event(1, 0))
+
+
+# APB PROTOCOL
+
+# The stage and command writes of a row wait for the last command to finish
+def fit_row(fit_set, param, values, **options):
+    ops = [write(lst_regs.FIT_STAGE + 4 * i, v & 0x3FFFF) for i, v in enumerate(values)]
+    ops[0]["idle"] = SETTLE_IDLE
+    ops.append(write(lst_regs.FIT_CMD, fit_set | param << 8 | 1 << 16, **options))
+    return ops
+
+
+def fit_row_read(fit_set, param):
+    ops = [write(lst_regs.FIT_CMD, fit_set | param << 8 | 1 << 17, idle=SETTLE_IDLE),
+           read(lst_regs.FIT_CMD, idle=SETTLE_IDLE)]
+    ops += [read(lst_regs.FIT_STAGE + 4 * i) for i in range(lst_regs.FIT_RESIDUALS)]
+    return ops
+
+
+def case_apb_protocol(case, rng):
+    """Partial write strobes, every protection value, idle cycles between
+    transfers, fit bank swaps and commit bits, then one event and counter
+    writes after it."""
+    table_a = lst_regs.DUP_N
+    table_b = lst_regs.map_addr(1, 5)
+    ops = [write(lst_regs.SCRATCH, 0x01234567), write(table_a, 5), write(table_b, 0x80010203)]
+
+    # Partial strobes
+    for strobe in range(FULL_STROBE):
+        for addr in (lst_regs.SCRATCH, table_a, table_b):
+            ops += [write(addr, 0xFEDCBA98, strb=strobe), read(addr)]
+        ops += [write(lst_regs.COMMIT, 0x00000003, strb=strobe),
+                write(lst_regs.CTRL, 0x00000001, strb=strobe)]
+    ops.append(read(lst_regs.STATUS))
+
+    # A partial strobe on a row command leaves the row as it was
+    first = [int(v) for v in rng.integers(-(1 << 17), 1 << 17, lst_regs.FIT_RESIDUALS)]
+    second = [int(v) for v in rng.integers(-(1 << 17), 1 << 17, lst_regs.FIT_RESIDUALS)]
+    ops += fit_row(9, 1, first)
+    ops += fit_row(9, 1, second, strb=0x3)
+    ops += fit_row_read(9, 1)
+
+    # Protection bits are ignored
+    for prot in range(8):
+        value = pattern(prot, 3)
+        ops += [write(lst_regs.SCRATCH, value, prot=prot), read(lst_regs.SCRATCH, prot=prot),
+                write(table_b, value, prot=prot), read(table_b, prot=prot),
+                read(lst_regs.ID, prot=prot), read(0x0024, prot=prot),
+                write(0x0024, value, prot=prot), write(lst_regs.ID, value, prot=prot),
+                write(table_a, prot, strb=0x1, prot=prot), read(table_a, prot=prot)]
+
+    # Idle cycles between transfers, and back-to-back pairs of registers
+    for idle in (1, 2, 3, 5, 8):
+        value = pattern(idle, 4)
+        ops += [write(lst_regs.SCRATCH, value, idle=idle), read(lst_regs.SCRATCH, idle=idle),
+                write(table_a, idle, idle=idle), read(table_a), read(lst_regs.IP_VERSION, idle=idle)]
+    ops += [write(table_a, 2), write(table_b, 0x4F7F0F7F), read(table_a), read(table_b),
+            write(lst_regs.SCRATCH, 0xC0FFEE00), read(lst_regs.SCRATCH),
+            write(lst_regs.SCRATCH, 0x00C0FFEE), read(lst_regs.SCRATCH)]
+
+    # Fit banks: the row command works on the bank other than STATUS bit 3,
+    # and only a commit with both bits swaps them
+    ops += fit_row(9, 1, second)
+    ops += [read(lst_regs.STATUS, idle=SETTLE_IDLE), write(lst_regs.COMMIT, 0x3),
+            read(lst_regs.STATUS)]
+    ops += fit_row(9, 1, first)
+    ops += fit_row_read(9, 1)
+    ops += [write(lst_regs.COMMIT, 0x3), read(lst_regs.STATUS)]
+    ops += fit_row_read(9, 1)
+    ops += [write(lst_regs.COMMIT, 0x1), read(lst_regs.STATUS)]
+    ops += fit_row_read(9, 1)
+    ops += [write(lst_regs.COMMIT, 0x2), read(lst_regs.STATUS),
+            write(lst_regs.COMMIT, 0x0), read(lst_regs.STATUS)]
+
+    tables = straight_tables()
+    ops += lst_gen.program_ops(tables, None)
+    words = track_event(1, 0) + empty_event(2, 300)
+
+    # After the events, a clear with a partial strobe and a CTRL write without
+    # bit 0 leave the counters for the end of the run
+    after = case.get("after", 2000)
+    ops += [write(lst_regs.CTRL, 0x00000001, strb=0xE, cycle=after),
+            write(lst_regs.CTRL, 0xFFFFFFFE, cycle=after + 4),
+            read(lst_regs.CTRL, cycle=after + 8),
+            read(lst_regs.SCRATCH, cycle=after + 12)]
+    return stimulus(tables, ops, words)
+
+
+# TABLE WRITES DURING TRAFFIC
+
+def case_commit_protect(case, rng):
+    """A shadow write and a commit while an event is in flight, the writes
+    that the protection refuses and those it lets through, and a second
+    commit after the switch."""
+    tables = straight_tables()
+    ops = lst_gen.program_ops(tables, None)
+    # The first event is spread out, so that the commit finds it in flight
+    # and binds to the header of the second
+    words = []
+    for n, start in enumerate(case["starts"]):
+        words += track_event(n + 1, start, case.get("first_gap", 1) if n == 0 else 1)
+
+    commit_at = case.get("commit_at", 24)
+    min_hits = lst_regs.eng_addr(0, 0x008)
+    stage = lst_regs.FIT_STAGE + 4 * 3
+    timed = [write(min_hits, 4, cycle=commit_at - 12),
+             write(lst_regs.SCRATCH, 0x13579BDF, cycle=commit_at - 8),
+             write(lst_regs.COMMIT, 0x1, strb=0x7, cycle=commit_at - 4),
+             write(lst_regs.COMMIT, 0x1, cycle=commit_at)]
+    step = 4
+    protected = [write(min_hits, 3), read(min_hits), write(lst_regs.DUP_N, 1),
+                 read(lst_regs.DUP_N), write(stage, 0x155), read(stage),
+                 write(lst_regs.FIT_CMD, 2 | 1 << 16), write(lst_regs.FIT_CMD, 2 | 1 << 17),
+                 write(lst_regs.FIT_CMD, 2), write(lst_regs.COMMIT, 0x3),
+                 write(lst_regs.SCRATCH, 0x2468ACE0), read(lst_regs.SCRATCH),
+                 read(lst_regs.map_addr(0, 17)), write(lst_regs.map_addr(0, 17), 0)]
+    for n, op in enumerate(protected):
+        op["cycle"] = commit_at + 8 + step * n
+        timed.append(op)
+
+    # After the switch the shadow takes writes again
+    free_at = case.get("free_at", 1500)
+    after = [write(min_hits, 3), read(min_hits), write(stage, 0x155), read(stage),
+             write(lst_regs.FIT_CMD, 2 | 1 << 17), write(lst_regs.COMMIT, 0x1)]
+    for n, op in enumerate(after):
+        op["cycle"] = free_at + step * n
+        timed.append(op)
+    return stimulus(tables, ops + timed, words)
+
+
+# COUNTER SATURATION
+
+def case_loop_saturate(case, rng):
+    """One event whose engine A loop outlasts the 16-bit loop time. Every
+    seed hit fires one road of x_hits by y_hits triplets, and every triplet
+    predicts the same bin on each projection layer, whose range covers all of
+    that layer's hits and none inside the windows. The minimum hit count
+    drops every candidate, so nothing fills the candidate buffer."""
+    tables = lst_cases.flat_tables()
+    eng = tables["eng"][0]
+    eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
+                    {"ratio": 0, "offset": 0, "reverse": 0}]
+    x_bin, y_bin = 10, 20
+    eng["map"][0] = {"first_x": x_bin, "mask_x": 1, "first_y": y_bin, "mask_y": 1,
+                     "neg": 0, "pos": 1}
+    eng["min_hits"] = 4
+    eng["rz_drx"] = eng["rz_dry"] = 0
+    eng["rz_tol"] = 0
+    predicted = case["predicted_bin"]
+    reach = 7
+    for proj in eng["proj"]:
+        proj.update({"off_phi": predicted, "off_z": 0, "win_phi": 0, "win_z": 0,
+                     "range": reach})
+
+    hits = case["hits"]
+    seeds = [(100 + 2 * n, 0) for n in range(hits)]
+    xs = [(x_bin, n) for n in range(case["x_hits"])]
+    ys = [(y_bin, n) for n in range(case["y_hits"])]
+    spread = [(predicted - reach + n % (2 * reach + 1), 1 + n) for n in range(hits)]
+    words = layer_event(1, [xs, ys, seeds, spread, spread, spread], 0)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+KINDS = {
+    "register_map": case_register_map,
+    "register_unaligned": case_register_unaligned,
+    "apb_protocol": case_apb_protocol,
+    "commit_protect": case_commit_protect,
+    "loop_saturate": case_loop_saturate,
+}
+
+# lst_cases looks these kinds up by name
+assert not set(KINDS) & set(lst_cases.KINDS)
