@@ -117,12 +117,6 @@ def run_test(work, test, args):
                               re.MULTILINE)
             return "unbuilt", f"{error.group(0) if error else 'build failed'}, {out / 'build.log'}"
 
-    prep = test_dir / "prep"
-    if prep.is_file() and os.access(prep, os.X_OK):
-        with open(out / "prep.log", "w") as log:
-            if subprocess.run([str(prep), str(out)], stdout=log, stderr=subprocess.STDOUT).returncode:
-                return "unbuilt", f"prep failed, {out / 'prep.log'}"
-
     runs = [(name, [])]
     if (test_dir / "runs").is_file():
         runs = []
@@ -138,6 +132,17 @@ def run_test(work, test, args):
     runs = [r for r in runs if (name if r[0] == name else f"{name}/{r[0]}") not in known]
     if not runs:
         return "unbuilt", f"every run of {test} is a known issue"
+
+    # The copy's runs file keeps only the runs to be made, so that prep
+    # generates their cases alone and not the whole top-level suite
+    prep = test_dir / "prep"
+    if prep.is_file() and os.access(prep, os.X_OK):
+        if (test_dir / "runs").is_file():
+            (test_dir / "runs").write_text("".join(f"{' '.join([run] + plusargs)}\n"
+                                                   for run, plusargs in runs))
+        with open(out / "prep.log", "w") as log:
+            if subprocess.run([str(prep), str(out)], stdout=log, stderr=subprocess.STDOUT).returncode:
+                return "unbuilt", f"prep failed, {out / 'prep.log'}"
 
     for run, plusargs in runs:
         command = [
@@ -275,6 +280,13 @@ def mutant(row, drawn, args, base):
     return row, where, outcome, detail, time.time() - start
 
 
+def tally(results):
+    counts = {}
+    for _, _, outcome, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    return ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run every row of the mutant table.")
     parser.add_argument("select", nargs="*", help="row ids or unit names to run (all by default)")
@@ -288,6 +300,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
     parser.add_argument("--eqy-timeout", type=int, default=1200, help="seconds per eqy proof")
     parser.add_argument("--eqy-jobs", type=int, default=4, help="eqy partitions run side by side")
+    parser.add_argument("--placed", type=Path, default=ROOT / "dv" / "mutants" / "placed.tsv",
+                        help="rows placed by hand, run beside the drawn ones and not counted as drawn")
     parser.add_argument("--no-ccache", dest="ccache", action="store_false")
     args = parser.parse_args()
     args.root = args.root.resolve()
@@ -296,8 +310,11 @@ def main():
     start = time.time()
 
     table = read_tsv(args.table, draw.COLUMNS)
+    placed = read_tsv(args.placed, draw.COLUMNS) if args.placed.is_file() else []
+    placed_ids = {row["id"] for row in placed}
+    table += placed
     if len({row["id"] for row in table}) != len(table):
-        sys.exit(f"mutants: {args.table} repeats an id")
+        sys.exit(f"mutants: {args.table} and {args.placed} repeat an id")
     drawn = {row["id"]: row for row in read_tsv(args.lines, LINE_COLUMNS)}
     rows = table
     if args.select:
@@ -327,22 +344,24 @@ def main():
                   flush=True)
 
     # SUMMARY
-    counts = {}
-    for _, _, outcome, _ in results:
-        counts[outcome] = counts.get(outcome, 0) + 1
     dropped = [r for r in results if r[2] in DROPPED]
     if dropped:
         print("\nrows that leave the table (their line is gone or the fault does not build):")
         for row, where, outcome, detail in dropped:
             print(f"  {row['id']}  {outcome}: {where} {row['old']!r} -> {row['new']!r}: {detail}")
-    print("\nmutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())) +
-          f", {time.time() - start:.0f} s")
+    print(f"\nmutants: {tally(results)}, {time.time() - start:.0f} s")
+    for label, placed_row in (("drawn", False), ("placed", True)):
+        part = [r for r in results if (r[0]["id"] in placed_ids) == placed_row]
+        if part:
+            print(f"{label}: {tally(part)}")
     passed = sum(r[2] in ACCEPTED for r in results)
     failed += sum(r[2] not in ACCEPTED + DROPPED for r in results)
-    live = sum(r[2] not in DROPPED for r in results)
+    # A drawn row may leave the table, a placed row must be placed again
+    live = sum(r[2] not in DROPPED and r[0]["id"] not in placed_ids for r in results)
     if not args.select and live < LIVE_ROWS:
-        print(f"table: {live} live rows, {LIVE_ROWS} needed (draw more with draw.py --add)")
+        print(f"table: {live} live drawn rows, {LIVE_ROWS} needed (draw more with draw.py --add)")
         failed += 1
+    failed += sum(r[2] in DROPPED and r[0]["id"] in placed_ids for r in results)
     print(f"{passed} passed, {failed} failed")
     sys.exit(0 if failed == 0 and passed > 0 else 1)
 
