@@ -40,7 +40,6 @@ TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
 test_dir    = $(if $(filter top,$1),dv/tb,$(if $(filter $(TOP_TESTS),$1),dv/tb/$(1:top_%=%),dv/unit/$1))
 
 SBY_FILES  := $(wildcard dv/formal/*/*.sby)
-PROOFS     := $(patsubst dv/formal/%.sby,%,$(SBY_FILES))
 
 .PHONY: all lint elab test formal mutants summary clean FORCE
 
@@ -157,20 +156,28 @@ $(BUILD)/test/%/results: FORCE
 include dv/cover/coverage.mk
 
 # FORMAL
-# sby runs in the folder of its .sby file, so [files] paths are relative to
-# it, and exits non-zero on a failed, undecided or errored task. A proof
-# that has not finished after FORMAL_TIMEOUT seconds is stopped and fails.
-# Each task reports its engine and its bound, read from the configuration
-# that sby writes into the task folder.
+# Every task of a .sby file runs as a make job of its own, so that the
+# FORMAL_TIMEOUT limit covers that task's run alone and never the wait for a
+# job slot. sby runs in the folder of its .sby file, so [files] paths are
+# relative to it, and exits non-zero on a failed, undecided or errored task.
+# A task that has not finished after FORMAL_TIMEOUT seconds is stopped and
+# fails. Each task reports its engine and its bound, read from the
+# configuration that sby writes into the task folder.
 FORMAL_TIMEOUT ?= 1800
 
-formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOFS)))
+sby_tasks = $(shell awk '/^\[tasks\]/ { p = 1; next } /^\[/ { p = 0 } \
+  p && NF && $$1 !~ /^\#/ { sub(/:$$/, "", $$1); print $$1 }' $1)
+PROOF_RUNS := $(foreach f,$(SBY_FILES),$(foreach t,$(or $(call sby_tasks,$f),-), \
+  $(patsubst dv/formal/%.sby,%,$f)@$t))
+
+formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOF_RUNS)))
 	@pass=0; fail=0; \
 	for r in $^; do \
 	  while read -r verdict name detail; do \
-	    printf '%-5s %-24s %s\n' "$$verdict" "$$name" "$$detail"; \
+	    printf '%-5s %-36s %s\n' "$$verdict" "$$name" "$$detail"; \
 	    if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	  done < $$r; \
+	  [ -s $$r ] || { echo "FAIL  $$r is empty"; fail=$$((fail + 1)); }; \
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]; status=$$?; \
@@ -190,24 +197,24 @@ FORMAL_TASK = awk ' \
     print engines ", " bound \
   }'
 
+# The stem is <folder>/<file>@<task>, with the task - for a file without tasks
 $(BUILD)/formal/%.result: FORCE
 	@mkdir -p $(dir $@)
-	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*; start=$$(date +%s); \
-	(cd $(dir dv/formal/$*) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
-	  --prefix $(abspath $(BUILD)/formal/$*) $(notdir $*).sby) > $(BUILD)/formal/$*.log 2>&1; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); : > $@; \
-	for task in $(BUILD)/formal/$* $(BUILD)/formal/$*_*; do \
-	  [ -f $$task/config.sby ] || continue; \
-	  task_name=$${task#$(BUILD)/formal/$*}; name=$*$${task_name/#_/:}; \
-	  verdict=$$(awk '{ print $$1; exit }' $$task/status 2>/dev/null); \
-	  [ $$status -eq 124 ] && verdict=TIMEOUT; \
-	  if [ "$$verdict" = PASS ]; then result=PASS; note=; else result=FAIL; note=", $${verdict:-no status}"; fi; \
-	  echo "$$result $$name $$($(FORMAL_TASK) $$task/config.sby), $$seconds s$$note" >> $@; \
-	done; \
-	if [ $$status -eq 124 ]; then \
-	  echo "FAIL $* stopped after the time-out of $(FORMAL_TIMEOUT) s" >> $@; \
-	elif [ $$status -ne 0 ] || [ ! -s $@ ]; then \
-	  echo "FAIL $* sby exit $$status, see $(BUILD)/formal/$*.log" >> $@; \
+	@proof=$(firstword $(subst @, ,$*)); task=$(lastword $(subst @, ,$*)); \
+	[ "$$task" = - ] && task=; \
+	prefix=$(abspath $(BUILD))/formal/$$proof; dir=$$prefix$${task:+_$$task}; \
+	name=$$proof$${task:+:$$task}; log=$(BUILD)/formal/$*.log; \
+	rm -rf $$dir; start=$$(date +%s); \
+	(cd dv/formal/$$(dirname $$proof) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	  --prefix $$prefix $$(basename $$proof).sby $$task) > $$log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	verdict=$$(awk '{ print $$1; exit }' $$dir/status 2>/dev/null); \
+	[ $$status -eq 124 ] && verdict="TIMEOUT after $(FORMAL_TIMEOUT) s"; \
+	if [ -f $$dir/config.sby ]; then detail=$$($(FORMAL_TASK) $$dir/config.sby); else detail="no task folder"; fi; \
+	if [ $$status -eq 0 ] && [ "$$verdict" = PASS ]; then \
+	  echo "PASS $$name $$detail, $$seconds s" > $@; \
+	else \
+	  echo "FAIL $$name $$detail, $$seconds s, $${verdict:-no status}, sby exit $$status, see $$log" > $@; \
 	fi
 
 # MUTANTS
@@ -216,10 +223,11 @@ $(BUILD)/formal/%.result: FORCE
 MUTANTS      ?=
 MUTANT_TABLE ?= dv/mutants/table.tsv
 MUTANT_JOBS  ?= 2
+EQY_JOBS     ?= 4
 
 mutants:
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
-	  --vjobs $(VJOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS); status=$$?; \
+	  --vjobs $(VJOBS) --eqy-jobs $(EQY_JOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS); status=$$?; \
 	$(call record,mutants,$$status); exit $$status
 
 # SUMMARY

@@ -1,6 +1,7 @@
 LST_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
-# top is the full-size lst_top, a unit name picks its layout wrapper
+# top is the full-size lst_top, top_minimal its minimal build, and a unit
+# name picks its layout wrapper
 LST_UNIT ?= top
 
 # DESIGN
@@ -8,9 +9,17 @@ include $(LST_SYN)/units.mk
 
 export PLATFORM = asap7
 
+# top_minimal is the same top at CFG_MINIMAL through a wrapper.
+LST_FULL_FILES = $(addprefix $(LST_RTL)/,$(filter-out $(LST_MACRO_MODELS),$(LST_FILES)))
+
+ifneq ($(filter top top_minimal,$(LST_UNIT)),)
 ifeq ($(LST_UNIT),top)
 export DESIGN_NAME   = lst_top
-export VERILOG_FILES = $(addprefix $(LST_RTL)/,$(filter-out $(LST_MACRO_MODELS),$(LST_FILES)))
+export VERILOG_FILES = $(LST_FULL_FILES)
+else
+export DESIGN_NAME   = lst_top_minimal
+export VERILOG_FILES = $(LST_FULL_FILES) $(LST_SYN)/lst_top_minimal.sv
+endif
 
 # The top keeps one level of hierarchy per unit for the per-unit report.
 # SYNTH_MINIMUM_KEEP_SIZE is set past any unit so that only these are kept.
@@ -57,3 +66,11 @@ LST_UTILIZATION_project     = 30
 export CORE_UTILIZATION ?= $(or $(LST_UTILIZATION_$(LST_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# HOLD REPAIR
+# The store's register-file write ports missed hold at BC by a few ps after
+# routing, so its repair aims past zero. The value is in ps.
+LST_HOLD_MARGIN_store = 20
+ifneq ($(LST_HOLD_MARGIN_$(LST_UNIT)),)
+export HOLD_SLACK_MARGIN = $(LST_HOLD_MARGIN_$(LST_UNIT))
+endif
