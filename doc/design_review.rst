@@ -4,23 +4,34 @@ Design review
 The plan of the block was reviewed before design work by readers who had no
 part in it and got only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second review of the
-plan found six more cases. When the engines got encoder lanes, the revised
-plan was reviewed again in the same way and its five cases are R10 to R14.
-The plan for store read copies, one seed-parameter stage per engine and
+plan found six more cases (S1 to S6). When the engines got encoder lanes, the
+revised plan was reviewed again in the same way and its five cases are R10 to
+R14. The plan for store read copies, one seed-parameter stage per engine and
 projection ways got the same review, and its five cases are R15 to R19.
-The table keeps each fault that held, with its fix and the test or run that
-covers it. The "Covered by" column names the
-make target and test. Where that test is not yet in the suite, the entry says
-so and the known-issues list in the README carries it.
+
+The table keeps each fault that held, with its fix, the tests and runs that
+cover it and their status. Runs are named as ``make test`` prints them (a
+unit test by its folder under ``dv/unit``, a top-level run as
+``<test>/<run>``), and proofs as ``make formal`` prints them
+(``<folder>/<file>:<task>``). The status is one of these:
+
+- passing in ``make test`` or ``make formal``,
+- proved to a bound only, with its depth,
+- failing and listed in ``dv/known_issues.txt``, with the name of its line,
+- not yet run, with the reason.
+
+A known issue that does not fail a run, such as a proof that is bounded
+only, is named too.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 32 30
+   :widths: 27 7 25 25 16
 
    * - Failing case
      - Severity
      - Fix
      - Covered by
+     - Status
    * - R1. With the documents' 0.7 GeV/c map (about 53 roads) at 48 hits per
        layer, about 4 fake roads fire per seed hit. That is about 210 roads
        per engine and event against one road per cycle, and expand asking for
@@ -32,51 +43,68 @@ so and the known-issues list in the README carries it.
        map still fires about 2.4 roads per seed hit on engine A, so the
        engines got encoder lanes (R10).
      - ``make test``: top/sample_2000 (no cut or truncation at the 216-cycle
-       period, loop rate, bank busy fractions). With four lanes no event is
-       cut.
+       period and a loop rate of at least 0.95, checked, and the bank busy
+       fractions printed).
+     - Passing in ``make test``, no event cut.
    * - R2. Dedup emits one track per cycle, but a 64-bit buffer takes one of
        the three track words per cycle, so a 20-track event loses about 13
        tracks.
      - high
      - One track per buffer row, three 64-bit banks written together. The
        read side serializes.
-     - ``make test``: egress unit test (twelve back-to-back 20-track events
-       with no idle output cycle and every word checked).
+     - ``make test``: egress (twelve back-to-back 20-track events with no
+       idle output cycle and every word checked).
+     - Passing in ``make test``.
    * - R3. A full event k, an empty k+1 and a light k+2 at the event period
        overrun the two dedup buffers and mix k+2's candidates into k+1.
      - high
      - Dedup holds three event buffers, and processing of k starts only
        after dedup has finished emitting k-3.
      - ``make test``: top/full_empty_light (a full, an empty and a light
-       event at the period, three times, against the model), dedup unit test
-       (300 sample-like events and 60 full, empty and light events at the
-       period, with no start waiting for a buffer), sequencer unit test
-       (every start compared cycle by cycle with a model that holds it
-       until an event buffer is free).
+       event at the period, three times, against the model), dedup (300
+       sample-like events and 60 full, empty and light events at the period,
+       with no start waiting for a buffer), evseq (every start
+       compared cycle by cycle with a model that holds it until an event
+       buffer is free).
+     - Passing in ``make test``.
    * - R4. A repeated or old header selects the buffer that the engines are
        reading, clears its bitmap and writes its SRAMs during reads.
      - high
      - A header is accepted only inside the tag window and only when its
        buffer is free, held by the same tag or held by an older one. Other
        headers and their words are discarded and counted.
-     - ``make test``: sequencer unit test, which runs lst_ingest with
-       lst_evseq (a repeated event and an old tag while the buffer is read,
-       checked for clears and framing drops), top/framing (a repeated event
-       against the model). ``make formal``: evseq (fill and processing
-       buffers never the same).
+     - ``make test``: evseq, which runs lst_ingest with lst_evseq (a
+       repeated event and an old tag while the buffer is read, checked for
+       clears and framing drops), top/framing (a repeated event against the
+       model), evseq/queue_reserve (a full queue keeps its last place for
+       the head's buffer, so a later header cuts the head),
+       evseq/resync_version (a header that would join an event of an older
+       table version than its layer's last one is rejected),
+       top/commit_version and top_minimal/commit_version (a link that lost
+       an event resynchronizes onto it after a commit bound to the next one,
+       with STATUS read while the commit is pending and while it protects
+       the shadow, against the model), evseq/reorder
+       (lost, early and rejected headers with commits, at random).
+       ``make formal``: evseq/evseq (fill and processing buffers never the
+       same, and a full queue's head is cut or filled).
+     - Passing in ``make test`` and ``make formal``.
    * - R5. A commit applied at the processing start of k reached k-1's
        candidates still in the fitter and dedup. Ingest binning had no
        shadow, and a coefficient row written in several APB writes could be
        read half written.
      - medium
-     - A commit binds to the first event none of whose headers had arrived.
-       Each stage switches when that event reaches it, through an in-band
-       marker downstream. The shadow is protected while the commit is in
-       flight. The fit coefficients have a shadow bank.
-     - ``make test``: register unit test (writes refused while a commit is
-       in flight), sequencer unit test (binding, versions of the events
-       around a commit), top/map_swap (a map and threshold committed
-       mid-event, against the model).
+     - A commit binds to the first events opened after it whose tags are
+       all ahead of the tag owning each buffer, so every layer stays on a
+       rising version after a lost event. Each stage switches when that
+       event reaches it, through an in-band marker downstream. The shadow
+       is protected while the commit is in flight. The fit coefficients
+       have a shadow bank.
+     - ``make test``: csr (writes refused while a commit is in flight),
+       evseq (binding, versions of the events around a commit),
+       top/map_swap (a map and threshold committed mid-event, against the
+       model), top/commit_reorder and top/commit_resync (a commit between
+       the headers of a lost event and the next one, against the model).
+     - Passing in ``make test``.
    * - R6. With one reader owning a store until its chain ends, A's expand
        can hold layer 1 while B's expand holds layer 4, each waiting on the
        other's projection. Nothing moves until a later header cuts the event.
@@ -85,18 +113,21 @@ so and the known-issues list in the README carries it.
        that can take a hit. A reader that cannot take one loses its turn.
        The bank's one head and count lookup is shared round-robin in the
        same way, so a bank starts at most one chain per cycle.
-     - ``make test``: store unit test (a reader beside stalled readers on
-       its bank keeps one hit per cycle), top/dense_cross and
-       top_minimal/dense_cross (dense bins read by one engine's expand and
-       the other's projection at once, against the model), top/dense_lanes
-       and top_minimal/dense_lanes (all N + 1 readers of a bank on layers
-       1, 2, 4 and 5 at once, against the model).
+     - ``make test``: store (a reader beside stalled readers on its bank
+       keeps one hit per cycle, up to six readers on two copies),
+       top/dense_cross and top_minimal/dense_cross (dense bins read by one
+       engine's expand and the other's projection at once, against the
+       model), top/dense_lanes and top_minimal/dense_lanes (the four lanes
+       of one engine and the projection of the other reading the banks of
+       layers 1, 2, 4 and 5 at once, against the model).
+     - Passing in ``make test``.
    * - R7. A 7-bit count wraps at 128 hits in one bin, which then reads back
        empty.
      - medium
      - The count field holds the count minus one.
-     - ``make test``: store unit test (128 hits in one bin read back once
-       each), top/dense_bin and top/layer_129 (against the model).
+     - ``make test``: store (128 hits in one bin read back once each),
+       top/dense_bin and top/layer_129 (against the model).
+     - Passing in ``make test``.
    * - R8. With a full dedup buffer, which candidates were dropped depended
        on the fitter's arbitration, and with a full egress buffer a later
        track could fit after an earlier one was dropped. A model could not
@@ -105,26 +136,37 @@ so and the known-issues list in the README carries it.
      - A candidate that finds no room ends its engine's prefix at its seed
        hit. Once egress drops a track it drops the rest of the event's
        tracks, and the trailer gives the count.
-     - ``make test``: dedup unit test (overflow, prefix at the lowest
-       dropped seed hit), egress unit test (overflow into a stalled sink,
-       header and trailer reservation), top/all_roads (candidate buffer
-       full) and top/egress_full (output buffer full and an event dropped
-       whole), both against the model using the trailers.
+     - ``make test``: dedup (overflow, prefix at the lowest dropped seed
+       hit), egress (overflow into a stalled sink, header and trailer
+       reservation), top/all_roads (candidate buffer full) and
+       top/egress_full (output buffer full and an event dropped whole), both
+       against the model using the trailers.
+     - Passing in ``make test``. The model takes a full event's prefix
+       from its trailer, and nothing checks that it is not lower than
+       needed (model/full-prefix).
    * - R9. A whole engine at 256 bins and 64 roads is 65,000 to 110,000 cells,
        too large for one layout run. Four independent muxes per road make the
        coincidence about 65,000 cells alone.
      - medium
      - Layout runs unit by unit. Coincidence uses one 4-bit slice select per
        road and layer.
-     - ``make pnr``: lst_pse and lst_align routed clean. The other units are
-       not yet routed.
+     - ``make pnr`` (outside CI): pnr-unit-pse, pnr-unit-align and
+       pnr-unit-coinc, routed with no DRC violation and positive setup and
+       hold slack at both corners.
+     - pnr-unit-pse, pnr-unit-align and pnr-unit-coinc pass. pse and align
+       were routed with their tables on pins, before the layout tops held
+       them in flops. lst_expand_par is routed too (R19). lst_expand,
+       lst_project_way, lst_project and lst_store are not yet routed
+       (pnr/units).
    * - S1. A commit that changes only the road map also swapped the fit
        banks, moving the fitter to an unwritten or stale bank with no flag.
      - high
      - The commit register has a fit-bank bit. The banks swap only when it
        is set. Software writes the whole inactive bank before setting it.
-     - ``make test``: register unit test (fit-bank bit), fit unit test
-       (each event fitted from the bank its tables name).
+     - ``make test``: csr (the bank follows only commits with the fit-bank
+       bit, at their bind), fit (each event fitted from the bank its tables
+       name).
+     - Passing in ``make test``.
    * - S2. A commit bound to an event that is then malformed or cut before it
        starts was never seen by the engines, so the next event ran with new
        binning and old alignment. The commit could also stay pending and keep
@@ -133,9 +175,12 @@ so and the known-issues list in the README carries it.
      - Each event carries its table version. Each stage switches at the
        first event it handles whose version differs from its own, whether or
        not the bound event reached it.
-     - ``make test``: sequencer unit test (commit bound to a malformed
-       event), top/commit_lost_event (commits bound to a malformed event and
-       to one cut before it starts, against the model).
+     - ``make test``: evseq (commit bound to a malformed event),
+       evseq/reorder (a link loses an event and a commit falls between the
+       headers, at random), csr (protection held until the last stage
+       switches, engines last), top/commit_lost_event (commits bound to a
+       malformed event and to one cut before it starts, against the model).
+     - Passing in ``make test``.
    * - S3. One corrupted header tag 65 ahead was accepted and made the layer
        reject the next 64 good events. A link back after a long outage was
        rejected in the same way.
@@ -143,19 +188,21 @@ so and the known-issues list in the README carries it.
      - A header passes only 1 to 4 tags ahead. A header outside that window
        is discarded without changing the last tag, and two consecutive tags
        resynchronize the link.
-     - ``make test``: sequencer unit test, which runs lst_ingest with
-       lst_evseq (corrupted tag, long outage, four tags ahead taken and five
-       not), top/framing (corrupted header tag and resynchronization,
-       against the model).
+     - ``make test``: evseq, which runs lst_ingest with lst_evseq
+       (corrupted tag, long outage, four tags ahead taken and five not),
+       top/framing (corrupted header tag and resynchronization, against the
+       model).
+     - Passing in ``make test``.
    * - S4. Dedup switched its threshold at the next event's start marker,
        which can arrive while it still emits the previous event, so the rest
        of that event used the new threshold.
      - medium
      - The threshold and version are latched with each dedup event buffer at
        its start marker.
-     - ``make test``: dedup unit test (threshold latched per buffer),
-       top/dedup_switch (a threshold change bound to the event behind a
-       128-candidate event, against the model).
+     - ``make test``: dedup (threshold latched per buffer), top/dedup_switch
+       (a threshold change bound to the event behind a 128-candidate event,
+       against the model).
+     - Passing in ``make test``.
    * - S5. With "discarded if another kept one ranks before it", a discarded
        candidate M could discard a real track Q that shares no hit with any
        reported track. The rule could also be read as survivors only, so the
@@ -163,15 +210,17 @@ so and the known-issues list in the README carries it.
      - medium
      - Only kept candidates discard others. Survival is decided in rank
        order, then the kept candidates are output in output order.
-     - ``make test``: dedup unit test (the P, M, Q case).
+     - ``make test``: dedup (the P, M, Q case).
+     - Passing in ``make test``.
    * - S6. An egress buffer of 130 rows with a sink stalled for one event
        period from the header of a 128-track event has no room for the next
        event, which is dropped or truncated.
      - high
      - The buffer holds 384 tracks, more than two events at the candidate cap
        with their headers and trailers.
-     - ``make test``: egress unit test (216-cycle stall after a 128-track
-       event), top/all_roads_stall.
+     - ``make test``: egress (216-cycle stall after a 128-track event, then
+       a 20-track event with every word checked), top/all_roads_stall.
+     - Passing in ``make test``.
    * - R10. A road with two X hits in one parity bank and one Y hit needs
        two bank cycles, and every bank cycle given to the other engine's
        projection is lost. With expand no faster than the encoder, a road
@@ -182,9 +231,9 @@ so and the known-issues list in the README carries it.
        engine's road rate is well above one per cycle. The roads of a seed
        hit share their bin reads.
      - ``make test``: top/sample_2000 and top/sample_2000_spread (no cut,
-       bank busy fractions printed), expand unit test (road and triplet
-       rates, each bin read once per seed hit). top/sample_2000_spread
-       still cuts one of its 2,000 events and is a known issue.
+       bank busy fractions printed), expand (road and triplet rates, each
+       bin read once per seed hit).
+     - Passing in ``make test``, no event cut in either sample run.
    * - R11. Releasing an engine's buffer at its last read would let event
        k+1 start and switch the engine's tables under k's tail. A commit
        bound to k+1 that raises the minimum hit count would drop k's last
@@ -196,6 +245,7 @@ so and the known-issues list in the README carries it.
        bound to the event after a heavy one, checked against the model),
        top/lane_tail_switch and top_minimal/lane_tail_switch (every table
        committed while a lane still holds the old event's last seed hit).
+     - Passing in ``make test``.
    * - R12. Measuring the loop rate in front of a deep FIFO made the 0.95
        target impossible to miss. The encoder halts the loop once per extra
        road, so at 2.4 roads per seed hit one encoder runs at 0.41 whatever
@@ -203,8 +253,10 @@ so and the known-issues list in the README carries it.
      - high
      - The loop rate counts seed hits taken by the encoder lanes, halts and
        stalls included. There is no FIFO in front of the lanes.
-     - ``make test``: loop rates of top/sample_2000, engine unit test (loop
-       time checked against the dispatch handshake).
+     - ``make test``: top/sample_2000 and top/sample_2000_spread (loop rate
+       of at least 0.95 on each engine), engine/seed_1 to engine/seed_14
+       (ten runs, loop time checked against the dispatch handshake).
+     - Passing in ``make test``.
    * - R13. A budget of "roads plus 40 cycles" fails on correct hardware.
        All 128 roads on the 48th seed hit need about 211 cycles, and a
        light engine needs more than its roads plus 40.
@@ -212,7 +264,11 @@ so and the known-issues list in the README carries it.
      - The budget is the event window itself, checked on the sample in
        both arrival cases. The completion proof states its bound from the
        seed count, the road count and the lane count.
-     - ``make test``: top/all_roads. ``make formal``: complete.
+     - ``make test``: top/all_roads. ``make formal``: the eight engine
+       tasks complete/complete:engine_a_cut, engine_b_cut, engine_a_gap and
+       engine_b_gap, each also with the suffix _two_ways.
+     - Passing in ``make test`` and ``make formal``. The gap tasks are
+       bounded at depth 36 only (formal/complete:engine_gap).
    * - R14. A condition on how links deliver an event, set beside the
        period target, would have eased it. A link may spread an event over
        the whole period, and the deadline is the earliest header of k+2 on
@@ -221,8 +277,10 @@ so and the known-issues list in the README carries it.
      - The sample runs both as generated and with every link spreading its
        events over the whole period, with skew between layers. Neither may
        cut an event.
-     - ``make test``: top/sample_2000_spread, which still cuts one of its
-       2,000 events and is a known issue.
+     - ``make test``: top/sample_2000_spread (no cut or truncation, every
+       link spreading each event over the period with up to 8 cycles of
+       skew between layers).
+     - Passing in ``make test``, no event cut.
    * - R15. With two projection ways, two items of one seed hit that share
        all their hits could enter both ways together. The way that waits on
        a busy bank copy would let the second item reach duplicate removal
@@ -231,19 +289,30 @@ so and the known-issues list in the README carries it.
      - high
      - All items of a seed hit go through one way, in production order, and
        each way is its own module.
-     - ``make test``: top/seed_duplicates on every build, top_no_rz and
-       top_minimal included (ties inside one seed hit, against the model),
-       project unit test at one and two ways (order inside a seed hit and
-       exact completions with readers stalled at random), the minimal
-       build's sample runs.
+     - ``make test``: seed_duplicates on all five builds (top, top_minimal,
+       top_no_fit, top_no_rz, top_no_dedup), with ties inside one seed hit
+       against the model, project at one way and at the minimal build's
+       four (order inside a seed hit and exact completions with readers
+       stalled at random). ``make formal``: ways/ways:one, ways/ways:two and
+       ways/ways:four (every item of a seed hit enters and leaves the way of
+       its first item, in production order, with the lanes free),
+       ways/lanes:a_one, ways/lanes:a_two and ways/lanes:b_two (the same
+       with the real lanes).
+     - Passing in ``make test`` and ``make formal``. The ways/lanes tasks
+       are bounded at depth 36 only. The minimal build's sample runs fail
+       on their cut events (top_minimal/sample_2000,
+       top_minimal/sample_2000_spread).
    * - R16. Hits on consecutive cycles into one bin, or into two bins that
        share a row of the head and count-1 macro, read a row in the cycle
        the previous hit writes it.
      - checked, no change
      - The store writes the table one cycle after its read through the fill
        stage, and every read copy takes the same write in the same cycle.
-     - ``make formal``: store (fill and read proofs with two read copies),
-       ``make test``: store unit test, top/dense_bin, top/layer_129.
+     - ``make formal``: store/store:fill (5 readers on 2 copies) and the
+       eleven read tasks (3 readers on 2 copies), store/store:read_shape,
+       store/store:read_turn and store/store:read_r0 to read_r2b1.
+       ``make test``: store, top/dense_bin, top/layer_129.
+     - Passing in ``make test`` and ``make formal``.
    * - R17. Dispatch gives a seed hit to the lowest free lane. With lanes 0
        and 1 on copy 0, a light stretch of the loop would load copy 0 and
        leave copy 1 idle.
@@ -251,9 +320,11 @@ so and the known-issues list in the README carries it.
      - Lanes alternate over the copies from copy 0 and projection ways take
        the copies from the last one down. The copy count is sized per layer
        and build on the heaviest events.
-     - ``make test``: store unit test (busy per copy and bank with the top's
-       reader layout), the per-copy busy fractions that the sample runs
-       print.
+     - ``make test``: store (busy per copy and bank with four lanes and one
+       or two ways on two copies, and both copies of a bank reading in the
+       same cycle). The sample runs print the busy fraction of each copy.
+     - Passing in ``make test``. The minimal build's eight readers on two
+       copies are run at top level only.
    * - R18. The minimal build projects up to 280 triplets of engine A in one
        event. At about 0.7 to 1.25 reads per triplet and layer, one copy of
        layer 6 needs 100 to 175 cycles of reads whatever the number of ways.
@@ -262,6 +333,11 @@ so and the known-issues list in the README carries it.
        print the reads per projected triplet and layer.
      - ``make test``: top_minimal/sample_2000 and
        top_minimal/sample_2000_spread.
+     - Failing, 31 and 260 of 2,000 events cut (top_minimal/sample_2000,
+       top_minimal/sample_2000_spread). top_minimal/curved_10,
+       top_minimal/sample_200 and the same two runs of the build without
+       the R-z filter, which has the same load, fail on cut events too.
+       Each is listed under its own name.
    * - R19. The seed-parameter stage does not shrink at the layout size, and
        a projection with several ways or a store with more readers grows
        past what a 24 GB machine can place.
@@ -271,6 +347,13 @@ so and the known-issues list in the README carries it.
        count of a shipped build. The layout tops hold wide tables and
        bitmaps in flops written through a narrow port, so each unit is
        placed with its real fan-in.
-     - ``make pnr`` (unit list in the README). The unit synthesis of one
-       projection way gives about 78,000 cells, above the size that fits
-       this machine, which the known-issues list carries.
+     - ``make pnr`` (outside CI): pnr-unit-expand_par, pnr-unit-project_way,
+       pnr-unit-project and pnr-unit-store. Their sizes come from
+       synth-unit-expand_par, synth-unit-project_way, synth-unit-project and
+       synth-unit-store (the README's per-unit synthesis table).
+     - pnr-unit-expand_par passes (29,390 cells, no negative slack, 0 DRC).
+       synth-unit-project_way gives 45,253 cells and synth-unit-project
+       47,480, below the about 60,000 that one layout run fits on a 24 GB
+       machine. pnr-unit-store routes with 0 DRC and 36,662 cells and
+       misses hold at BC by 5.8 ps (pnr/store). The project_way and
+       project layouts are not yet run (pnr/units).

@@ -183,9 +183,24 @@ Each layer accepts or rejects each header it receives.
   that is one that the new tag is ahead of by 1 to 127. Headers of one cycle
   on several layers are taken in layer order 1 to 6.
 
-A header is also rejected when it would open a fifth event waiting to
-start, and when it carries the owning tag of a buffer for which its layer
-has already taken a header (which only a resynchronization can produce).
+A header is also rejected
+
+* when it would open a fifth event waiting to start,
+* when it would open a fourth one while the oldest waiting event owns its
+  buffer and is not filled, unless it takes that buffer,
+* when it carries the owning tag of a buffer for which its layer has already
+  taken a header (which only a resynchronization can produce),
+* when the event it would join has an older table version (by 1 to 127,
+  mod 256) than the event of its layer's last accepted header (see Tables
+  and commit).
+
+The fourth place is kept for a header that can cut the oldest event, which
+may wait for a layer that lost its header. A full queue would refuse that
+header, and no event would start again. The oldest waiting event is the one
+left after this cycle's start, or else the first one opened in the cycle by
+a header earlier in layer order. Its fill state is the one at the start of
+the cycle. Once a header has taken its buffer, the event is cut and the
+fourth place is open to any header for the rest of the cycle.
 
 A rejected header and every word after it, up to the next accepted header,
 are discarded and counted as framing drops. A rejected header does not
@@ -384,6 +399,10 @@ round-robin over the ways that have one. A candidate dropped under
 is ready, in every way at once, and is counted there, so the drop total can
 grow by up to P + 1 in one cycle. A seed hit's work has left projection when
 the result of its last triplet has left.
+
+A triplet whose windows hold no occupied bin on any projection layer
+reads no store, so its result can leave ahead of triplets that other ways
+took earlier. Projection keeps no fixed latency between ways.
 
 Within a seed hit, candidates leave the engine in road order, then triplet
 order, for any P. Duplicate removal breaks chi-square ties by this order, so
@@ -681,10 +700,31 @@ Registers
 ---------
 
 The APB4 port is 32 bits wide with no wait states. A read of an unmapped
-address returns 0 with ``pslverr``. A write is refused with ``pslverr`` and
-has no effect when the address is unmapped or read-only, when ``pstrb`` is
-not all ones, or when it writes a table register or the commit register
-while the shadow is protected.
+address returns 0 with ``pslverr``. An address that is not a multiple of 4
+is unmapped. A write is refused with ``pslverr`` and has no effect when the
+address is unmapped or read-only, when ``pstrb`` is not all ones, or when
+it writes a table register or the commit register while the shadow is
+protected.
+
+The tables below give every mapped address. Access is RO (a write is
+refused), RW, or W (a write acts, and a read returns 0). A field marked RO
+or W in an RW register is read-only or write-only in the same way. Bits
+outside the fields read 0 and are ignored on write. A signed field is two's
+complement in the bits shown. Register arrays are named with their indices,
+which run over these values:
+
+- e = 0 to 1 for engine A and B, whose tables start at E = 0x1000 + 0x1000 e,
+- l = 0 to 5 for layer l+1,
+- k = 0 to 2 for a projection layer, in ascending layer order, or an eta
+  threshold,
+- j = 0 to 3 for a track parameter (0 curvature, 1 phi0, 2 z0, 3 tan-lambda),
+- i = 0 to 2 for a seed-parameter input (0 seed hit, 1 X hit, 2 Y hit),
+- n = 0 to 11 for a coefficient of a staged fit row, in the residual order
+  of the Fit section,
+- m = 0 to 63 for a map entry.
+
+``sw/lst_regs.h`` gives the same map to software, with the same names
+behind the prefix ``LST_``.
 
 Tables and commit
 ~~~~~~~~~~~~~~~~~
@@ -704,17 +744,24 @@ The rule keeps every layer on a rising version. For example, when every
 layer has taken tag 40 and layer 1 loses event 41 and takes the header of
 42, a commit written next does not bind to 41 when layers 2 to 6 open it,
 because 42 owns the other buffer. Events 41 and 42 keep the old version on
-every layer, and the commit binds to 43. A buffer is freed only after all
-six layers have taken its owner's header, so unless a link resynchronizes
-behind its last tag, the last tag that took each buffer gives the same
-outcome as its owner.
+every layer, and the commit binds to 43.
+
+A link that resynchronizes behind its last tag can still meet an event of
+the old version after its layer has taken one of the new version. For
+example, layer 3 loses the header of 61 and takes 62, to which a commit
+binds, and then sends 60 and 61. Its header of 61 is rejected, because 61
+has an older version than 62, so the layer keeps the new tables, and 61 is
+cut when 63 takes its buffer. An event opened in the current cycle always
+has the newest version, so a header that joins it is never rejected for
+its version.
 
 An event is in flight from the acceptance of its first header until its end
 leaves duplicate removal. A commit written while no event is in flight applies at
 once. A pending commit that no header has bound applies in the first cycle
 in which nothing is in flight. The shadow is protected from the commit write
 until every stage has switched, that is until the bound event has reached
-duplicate removal.
+duplicate removal and every layer has accepted a header of the new version.
+A layer that lost the bound event switches with a later one.
 
 A commit written in the same cycle as an event's first header binds to a
 later event. A header word accepted on any link in the cycle of the commit
@@ -733,57 +780,68 @@ Control and status
 
 .. list-table::
    :header-rows: 1
+   :widths: 10 16 7 14 53
 
    * - Address
      - Name
      - Access
+     - Reset
      - Fields
    * - 0x0000
      - ID
      - RO
      - 0x4C535446
+     - bits 31:0 identifier
    * - 0x0004
      - IP_VERSION
      - RO
-     - bits 31:16 major, bits 15:0 minor; 0x00010000 (release 1.0)
+     - 0x00010000
+     - bits 31:16 major, bits 15:0 minor (release 1.0)
    * - 0x0008
      - CTRL
      - W
-     - bit 0: write 1 to clear counters; reads 0
+     - 0
+     - bit 0 clear (writing 1 clears the counters)
    * - 0x000C
      - STATUS
      - RO
+     - 0
      - bit 0 commit pending, bit 1 shadow protected, bit 2 fit command busy,
        bit 3 fit bank of the latest commit, bits 15:8 table version of the
        latest bound commit (the old version while a commit is pending)
    * - 0x0010
      - COMMIT
      - W
-     - bit 0 commit, bit 1 swap fit bank; reads 0
+     - 0
+     - bit 0 commit, bit 1 swap fit bank
    * - 0x0014
      - SCRATCH
      - RW
-     - 32 bits, reset 0
+     - 0
+     - bits 31:0
    * - 0x0018
      - FIT_CMD
      - RW
-     - bits 5:0 set, bits 9:8 parameter, bit 16 write row, bit 17 read row,
-       bit 31 busy (RO); writing both bit 16 and 17 or writing while busy is
-       refused
+     - 0
+     - bits 5:0 set, bits 9:8 parameter, bit 16 write row (W), bit 17 read row
+       (W), bit 31 busy (RO)
    * - 0x001C
      - CONFIG
      - RO
+     - 0x02000147 in the default build
      - bit 0 fitter, bit 1 R-z filter, bit 2 duplicate removal, bits 7:4
        encoder lanes N, bits 11:8 projection ways P, bits 31:16 bins per layer
    * - 0x0020
      - CONFIG_COPIES
      - RO
-     - store read copies of layer j+1 in bits 4j+3:4j (j = 0 to 5), bits
-       31:24 zero
+     - 0x00111122 in the default build
+     - bits 3:0 layer 1, bits 7:4 layer 2, bits 11:8 layer 3, bits 15:12 layer
+       4, bits 19:16 layer 5, bits 23:20 layer 6
 
 ``CONFIG`` and ``CONFIG_COPIES`` give the build (``fit_en``, ``rz_en``,
 ``dedup_en``, ``lanes``, ``proj_ways``, ``bin_count`` and ``read_copies`` of
-the configuration). The default build reads 0x02000147 and 0x00122122.
+the configuration). Each field of ``CONFIG_COPIES`` holds the store read
+copies of its layer.
 
 A read returns the register's value in the cycle before the access phase.
 A clear of the counters wins over an update in the same cycle. A dropped
@@ -793,187 +851,340 @@ its link accepted it.
 ``FIT_CMD`` with bit 16 writes the twelve staging words to row (set,
 parameter) of the inactive bank, the bank other than STATUS bit 3. With bit
 17 it reads that row into the staging words. Busy clears within 4 cycles. A
-``FIT_CMD`` write is refused while the shadow is protected, and a
-``FIT_STAGE`` write while the command is busy. Bits 16 and 17 read as 0.
-A build without the fitter has no coefficient RAM, so a row write is
-accepted with no effect and a row read loads zeros into the staging words.
+``FIT_CMD`` write is refused when it sets both bit 16 and bit 17, while the
+command is busy, or while the shadow is protected, and a ``FIT_STAGE``
+write is refused while the command is busy. A build without the fitter has
+no coefficient RAM, so a row write is accepted with no effect and a row
+read loads zeros into the staging words.
 
 Counters
 ~~~~~~~~
 
-All counters are 32 bits, reset to 0, and cleared by ``CTRL``. The event
-snapshot is loaded when an event's trailer is written or the event is
-dropped. Totals saturate at 0xFFFFFFFF.
+Counters are cleared by ``CTRL``. The event snapshot is loaded when an
+event's trailer is written or the event is dropped. Totals saturate at
+0xFFFFFFFF.
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 18 7 7 56
 
    * - Address
      - Name
-     - Content
-   * - 0x0100 to 0x0114
-     - EV_HITS1 to EV_HITS6
-     - hits kept per layer
-   * - 0x0118, 0x011C
-     - EV_SEEDS_A, EV_SEEDS_B
-     - seed hits looped
-   * - 0x0120, 0x0124
-     - EV_HALTS_A, EV_HALTS_B
-     - encoder halt cycles, summed over the lanes
-   * - 0x0128, 0x012C
-     - EV_NOROAD_A, EV_NOROAD_B
-     - seed hits with no road
+     - Access
+     - Reset
+     - Fields
+   * - 0x0100 + 4 l
+     - EV_HITS(l)
+     - RO
+     - 0
+     - bits 31:0 hits kept on layer l+1
+   * - 0x0118
+     - EV_SEEDS_A
+     - RO
+     - 0
+     - bits 31:0 seed hits looped
+   * - 0x011C
+     - EV_SEEDS_B
+     - RO
+     - 0
+     - bits 31:0 seed hits looped
+   * - 0x0120
+     - EV_HALTS_A
+     - RO
+     - 0
+     - bits 31:0 encoder halt cycles, summed over the lanes
+   * - 0x0124
+     - EV_HALTS_B
+     - RO
+     - 0
+     - bits 31:0 encoder halt cycles, summed over the lanes
+   * - 0x0128
+     - EV_NOROAD_A
+     - RO
+     - 0
+     - bits 31:0 seed hits with no road
+   * - 0x012C
+     - EV_NOROAD_B
+     - RO
+     - 0
+     - bits 31:0 seed hits with no road
    * - 0x0130
      - EV_CANDS
-     - candidates that entered the candidate buffer
+     - RO
+     - 0
+     - bits 31:0 candidates that entered the candidate buffer
    * - 0x0134
      - EV_TRACKS
-     - tracks written
+     - RO
+     - 0
+     - bits 31:0 tracks written
    * - 0x0138
      - EV_INFO
-     - bits 7:0 tag, 15:8 version, 16 malformed, 17 cut, 18 candidate
-       buffer full, 19 output buffer full, 20 some layer truncated, 21 dropped
+     - RO
+     - 0
+     - bits 7:0 tag, bits 15:8 version, bit 16 malformed, bit 17 cut, bit 18
+       candidate buffer full, bit 19 output buffer full, bit 20 some layer
+       truncated, bit 21 dropped
    * - 0x013C
      - EV_PREFIX
-     - bits 7:0 engine A, 15:8 engine B
-   * - 0x0140, 0x0144
-     - EV_LOOP_A, EV_LOOP_B
-     - loop time (see Seeding)
+     - RO
+     - 0
+     - bits 7:0 engine A, bits 15:8 engine B
+   * - 0x0140
+     - EV_LOOP_A
+     - RO
+     - 0
+     - bits 31:0 loop time (see Seeding)
+   * - 0x0144
+     - EV_LOOP_B
+     - RO
+     - 0
+     - bits 31:0 loop time (see Seeding)
    * - 0x0180
      - TOT_EVENTS
-     - events output or dropped
+     - RO
+     - 0
+     - bits 31:0 events output or dropped
    * - 0x0184
      - TOT_MALFORMED
-     - malformed events
+     - RO
+     - 0
+     - bits 31:0 malformed events
    * - 0x0188
      - TOT_CUT
-     - cut events
+     - RO
+     - 0
+     - bits 31:0 cut events
    * - 0x018C
      - TOT_TRUNCATED
-     - events with a truncated layer, a full candidate buffer or a full
-       output buffer (a cut alone counts in TOT_CUT only)
+     - RO
+     - 0
+     - bits 31:0 events with a truncated layer, a full candidate buffer or a
+       full output buffer (a cut alone counts in TOT_CUT only)
    * - 0x0190
      - TOT_DROPPED
-     - events dropped whole
+     - RO
+     - 0
+     - bits 31:0 events dropped whole
    * - 0x0194
      - TOT_WINDOW_DROPS
-     - hits outside a window, all layers
+     - RO
+     - 0
+     - bits 31:0 hits outside a window, all layers
    * - 0x0198
      - TOT_FRAME_DROPS
-     - framing drops, all layers
+     - RO
+     - 0
+     - bits 31:0 framing drops, all layers
    * - 0x019C
      - TOT_CHI_DROPS
-     - candidates over the chi-square cut
+     - RO
+     - 0
+     - bits 31:0 candidates over the chi-square cut
    * - 0x01A0
      - TOT_MINHIT_DROPS
-     - candidates under the minimum hit count
-   * - 0x01A4, 0x01A8
-     - TOT_SEEDS_A, TOT_SEEDS_B
-     - seed hits looped
-   * - 0x01AC, 0x01B0
-     - TOT_LOOP_A, TOT_LOOP_B
-     - loop cycles, as EV_LOOP_A and EV_LOOP_B
+     - RO
+     - 0
+     - bits 31:0 candidates under the minimum hit count
+   * - 0x01A4
+     - TOT_SEEDS_A
+     - RO
+     - 0
+     - bits 31:0 seed hits looped
+   * - 0x01A8
+     - TOT_SEEDS_B
+     - RO
+     - 0
+     - bits 31:0 seed hits looped
+   * - 0x01AC
+     - TOT_LOOP_A
+     - RO
+     - 0
+     - bits 31:0 loop cycles, as EV_LOOP_A
+   * - 0x01B0
+     - TOT_LOOP_B
+     - RO
+     - 0
+     - bits 31:0 loop cycles, as EV_LOOP_B
 
 Tables
 ~~~~~~
 
-All table registers are RW shadows, reset to 0. Signed fields are two's
-complement in the low bits shown; the bits above read 0 and are ignored on
-write.
+Every table register is a shadow (see Tables and commit).
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 18 7 7 46
 
    * - Address
      - Name
+     - Access
+     - Reset
      - Fields
    * - 0x0200 + 16 l
-     - ING_PHI_LOW (layer l+1)
+     - ING_PHI_LOW(l)
+     - RW
+     - 0
      - bits 15:0
    * - 0x0204 + 16 l
-     - ING_PHI_HIGH
+     - ING_PHI_HIGH(l)
+     - RW
+     - 0
      - bits 15:0
    * - 0x0208 + 16 l
-     - ING_SHIFT
+     - ING_SHIFT(l)
+     - RW
+     - 0
      - bits 2:0
    * - 0x0300 + 32 l
-     - FIT_C_CURV (layer l+1)
-     - bits 17:0, signed
+     - FIT_C_CURV(l)
+     - RW
+     - 0
+     - bits 17:0 (signed)
    * - 0x0304 + 32 l
-     - FIT_C_PHI0
-     - bits 17:0, signed
+     - FIT_C_PHI0(l)
+     - RW
+     - 0
+     - bits 17:0 (signed)
    * - 0x0308 + 32 l
-     - FIT_OFF_PHI
-     - bits 19:0, signed
+     - FIT_OFF_PHI(l)
+     - RW
+     - 0
+     - bits 19:0 (signed)
    * - 0x030C + 32 l
-     - FIT_C_Z0
-     - bits 17:0, signed
+     - FIT_C_Z0(l)
+     - RW
+     - 0
+     - bits 17:0 (signed)
    * - 0x0310 + 32 l
-     - FIT_C_TANL
-     - bits 17:0, signed
+     - FIT_C_TANL(l)
+     - RW
+     - 0
+     - bits 17:0 (signed)
    * - 0x0314 + 32 l
-     - FIT_OFF_Z
-     - bits 15:0, signed
+     - FIT_OFF_Z(l)
+     - RW
+     - 0
+     - bits 15:0 (signed)
    * - 0x0318 + 32 l
-     - FIT_W_PHI
+     - FIT_W_PHI(l)
+     - RW
+     - 0
      - bits 15:0
    * - 0x031C + 32 l
-     - FIT_W_Z
+     - FIT_W_Z(l)
+     - RW
+     - 0
      - bits 15:0
    * - 0x03C0
      - FIT_CHI_SHIFT
+     - RW
+     - 0
      - bits 4:0
    * - 0x03C4
      - FIT_CHI_CUT
+     - RW
+     - 0
      - bits 15:0
    * - 0x03C8 + 4 k
-     - FIT_ETA_THR0 to 2
+     - FIT_ETA_THR(k)
+     - RW
+     - 0
      - bits 16:0
    * - 0x03D4
      - DUP_N
+     - RW
+     - 0
      - bits 2:0
-   * - 0x0400 + 4 i
-     - FIT_STAGE0 to 11
-     - bits 17:0, signed; coefficient i of the staged row
+   * - 0x0400 + 4 n
+     - FIT_STAGE(n)
+     - RW
+     - 0
+     - bits 17:0 coefficient n of the staged row (signed)
    * - E + 0x000
-     - ALIGN_X
-     - bits 15:0 ratio, 26:16 offset (signed), 31 reverse
+     - ALIGN_X(e)
+     - RW
+     - 0
+     - bits 15:0 ratio, bits 26:16 offset (signed), bit 31 reverse
    * - E + 0x004
-     - ALIGN_Y
-     - as ALIGN_X
+     - ALIGN_Y(e)
+     - RW
+     - 0
+     - bits 15:0 ratio, bits 26:16 offset (signed), bit 31 reverse
    * - E + 0x008
-     - MIN_HITS
+     - MIN_HITS(e)
+     - RW
+     - 0
      - bits 2:0
    * - E + 0x010
-     - RZ_DRX
-     - bits 15:0, signed
+     - RZ_DRX(e)
+     - RW
+     - 0
+     - bits 15:0 (signed)
    * - E + 0x014
-     - RZ_DRY
-     - bits 15:0, signed
+     - RZ_DRY(e)
+     - RW
+     - 0
+     - bits 15:0 (signed)
    * - E + 0x018
-     - RZ_TOL
+     - RZ_TOL(e)
+     - RW
+     - 0
      - bits 31:0
    * - E + 0x040 + 4 (3 j + i)
-     - SEED_COEF
-     - bits 17:0, signed; parameter j, input i (0 seed, 1 X, 2 Y)
-   * - E + 0x100 + 32 k + 0x00 to 0x14
-     - PROJ_C_CURV, PROJ_C_PHI0, PROJ_OFF_PHI, PROJ_C_Z0, PROJ_C_TANL,
-       PROJ_OFF_Z
-     - projection layer k, fields as the FIT registers of the same names
-   * - E + 0x100 + 32 k + 0x18
-     - PROJ_WIN
-     - bits 15:0 win_phi, 27:16 win_z
-   * - E + 0x100 + 32 k + 0x1C
-     - PROJ_RANGE
-     - bits 2:0, bins read each side
-   * - E + 0x800 + 4 e
-     - MAP entry e (0 to 63)
-     - bits 6:0 first X, 11:8 mask X, 22:16 first Y, 27:24 mask Y, 30
-       neg_en, 31 pos_en
+     - SEED_COEF(e, j, i)
+     - RW
+     - 0
+     - bits 17:0 (signed)
+   * - E + 0x100 + 32 k
+     - PROJ_C_CURV(e, k)
+     - RW
+     - 0
+     - bits 17:0 (signed)
+   * - E + 0x104 + 32 k
+     - PROJ_C_PHI0(e, k)
+     - RW
+     - 0
+     - bits 17:0 (signed)
+   * - E + 0x108 + 32 k
+     - PROJ_OFF_PHI(e, k)
+     - RW
+     - 0
+     - bits 19:0 (signed)
+   * - E + 0x10C + 32 k
+     - PROJ_C_Z0(e, k)
+     - RW
+     - 0
+     - bits 17:0 (signed)
+   * - E + 0x110 + 32 k
+     - PROJ_C_TANL(e, k)
+     - RW
+     - 0
+     - bits 17:0 (signed)
+   * - E + 0x114 + 32 k
+     - PROJ_OFF_Z(e, k)
+     - RW
+     - 0
+     - bits 15:0 (signed)
+   * - E + 0x118 + 32 k
+     - PROJ_WIN(e, k)
+     - RW
+     - 0
+     - bits 15:0 win_phi, bits 27:16 win_z
+   * - E + 0x11C + 32 k
+     - PROJ_RANGE(e, k)
+     - RW
+     - 0
+     - bits 2:0 bins read each side
+   * - E + 0x800 + 4 m
+     - MAP(e, m)
+     - RW
+     - 0
+     - bits 6:0 first X, bits 11:8 mask X, bits 22:16 first Y, bits 27:24 mask
+       Y, bit 30 neg_en, bit 31 pos_en
 
-E is 0x1000 for engine A and 0x2000 for engine B. Row i of a fit coefficient
-set holds coefficient i in bits ``18 i + 17`` to ``18 i``, for the residual
-order of the Fit section.
+Row n of a fit coefficient set holds coefficient n in bits ``18 n + 17`` to
+``18 n``.
 
 Meeting requests
 ----------------

@@ -50,8 +50,11 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
   build's enables, lanes, ways and copies, and IP_VERSION gives 1.0.
 
 The specification of the ports, words, arithmetic and registers is
-`doc/interface.rst`. The design review is `doc/design_review.rst`. The C
-register header is `sw/lst_regs.h`.
+`doc/interface.rst`. The design review, `doc/design_review.rst`, gives
+each fault found in the plan with its fix, the tests that cover it and
+their status. The C register header is `sw/lst_regs.h`. It is not
+generated, and `make test` checks it against the specification's register
+tables.
 
 ## Build and test
 
@@ -63,10 +66,15 @@ make -k -j "$(nproc)" MUTANT_JOBS=4 test coverage formal mutants
 make -s summary
 ```
 
-On a clean clone, `.ci/run` took 42 minutes (2,509 s) on this 8-core
-machine, with `make mutants` last (21 minutes). lint, elab, test, coverage
-and formal passed in that run, and mutants failed on the two rows named
-under Results, which the runner has passed since.
+The last run of `.ci/run` was made on a clean clone of the tree before
+the last known-issue lines and the last documentation edits, beside two
+full-size syntheses for its first hour. lint, elab and coverage passed.
+`make test` gave 157 passed and 8 failed, of which 6 were listed known
+issues and 2 were the minimal build's egress stall and loop saturation runs
+that `dv/known_issues.txt` now lists. `make formal` passed its 35 tasks,
+the longest the real-lane way proof at 1,357 s. `make mutants` had reached
+row m17 without a failure when this was written, and its verdict is not
+given here.
 
 - `make lint`: Verilator `-Wall` and slang on each of the five builds
   (default, minimal, no_fit, no_rz, no_dedup), with the waivers in
@@ -80,16 +88,26 @@ under Results, which the runner has passed since.
   top_no_rz and top_no_dedup). Each top-level case is generated at test
   time by the reference model in `dv/model` from a description in
   `dv/tests/cases`, and the model checks the observed words and counters
-  after the run. The summary prints the budget and target figures of the
-  four sample runs. Tests listed in `dv/known_issues.txt` still run and
-  print their result but do not fail the target.
+  after the run. Under backpressure an event may be missing from the output
+  only where the rows that earlier events still held once it was ready
+  allow a drop, and every such event must be counted in `TOT_DROPPED`.
+  The unit test `regs` compares the register tables of
+  `doc/interface.rst` with `sw/lst_regs.h` (addresses, fields, reset
+  values and array sizes), fails where they differ, and then checks every
+  APB address of the register block against those tables: mapped or not,
+  reset value, access type and the bits each register holds. The summary
+  prints the budget and target figures of the four sample runs. Runs
+  listed in `dv/known_issues.txt` still run and print their result but do
+  not fail the target.
 - `make coverage`: line and branch coverage over every test, collected from
   the same builds and runs as `make test`, with the cover points of
   `dv/cover/lst_cover*.sv`. It fails under 90% or on a missed cover point.
-- `make formal`: the SymbiYosys proofs under `dv/formal`, each stopped and
-  failed after 30 minutes.
-- `make mutants`: the one-line faults of `dv/mutants/table.tsv`, each run
-  against its test on a copy of the tree.
+- `make formal`: the SymbiYosys proofs under `dv/formal`. Each task of a
+  `.sby` file runs as its own make job and is stopped and failed after 30
+  minutes of its own run.
+- `make mutants`: the one-line faults of `dv/mutants/table.tsv` (drawn)
+  and `dv/mutants/placed.tsv` (placed by hand), each run against its test
+  on a copy of the tree.
 - `make summary` prints the verdict of each of these targets.
 
 Outside CI:
@@ -104,7 +122,10 @@ Outside CI:
   or one entry at a time, as the engine's table register and the store's
   bitmap flops hold them in the design, so the unit is placed with its real
   fan-in. `make pnr-unit-<unit>` runs one unit and `make synth-unit-<unit>`
-  only its synthesis and pre-placement timing.
+  only its synthesis and pre-placement timing. `make lint-layout` lints
+  the layout tops with the files that the flow reads for them. `make pnr`
+  as a whole has not been run. The units that were laid out one by one
+  are in the layout table under Results.
 - `make synth` synthesizes the full-size `lst_top` and reports cells, area
   and worst setup slack per unit. Both use `syn/`.
 
@@ -113,13 +134,19 @@ Python 3 with NumPy, ccache, and the OpenROAD flow scripts for `syn/`.
 
 ## Results
 
-Each figure names the target that measured it. Targets are those of the
-requirements. The sample runs are sample_2000 (2,000 events at 48 hits
-per layer and 20 tracks, links delivering each event within about 130
-cycles of its header) and sample_2000_spread (the same events, every link
-spreading each event over the whole 216-cycle period, with skew between
-layers). The window of an event runs from its fill to the first header of
-event k+2 on any layer.
+Each figure names the make target that measured it, and the Target column
+gives the figure that the requirements set. The sample runs are sample_2000
+(2,000 events at 48 hits per layer and 20 tracks, links delivering each
+event within about 130 cycles of its header) and sample_2000_spread (the
+same events, every link spreading each event over the whole 216-cycle
+period, with skew between layers). The window of an event runs from its fill
+to the first header of event k+2 on any layer. The default build's figures
+were measured again by the top-level runs of `make test` on the tree of
+commit 4d7251c (all 58 runs of the default build, of which only
+top/stress_lag fails, as the known-issues list says) and are unchanged. The
+figures of the minimal build and of coverage below come from the tree of the
+last `.ci/run` (see Build and test), and they were not measured again after
+the later changes to the projection way and the sequencer.
 
 Default build (top/sample_2000 and top/sample_2000_spread, `make test`):
 
@@ -143,9 +170,9 @@ Busy fraction of each store bank copy over the processing cycles (even /
 odd bins, same in both runs): layer 1 copy 0 0.248 / 0.251 and copy 1
 0.367 / 0.371, layer 2 copy 0 0.223 / 0.223 and copy 1 0.313 / 0.313,
 layer 3 0.145 / 0.145, layer 4 0.390 / 0.383, layer 5 0.333 / 0.336,
-layer 6 0.128 / 0.129. In a sizing run of the same testbench built by hand
-with one copy on every layer, the spread run cut one event (start to
-release up to 226 cycles), so layers 1 and 2 have two.
+layer 6 0.128 / 0.129. A sizing run outside the make targets, with one
+copy on every layer, cut an event of the spread sample, so layers 1 and 2
+have two.
 
 Minimal build (no fitter, R-z filter or duplicate removal). Without the
 R-z filter every triplet is projected, up to 280 an event on engine A.
@@ -153,29 +180,33 @@ Each seed hit is bound to the projection way with the smallest backlog
 and its items pass that way in order, at about 2.9 cycles each, because a
 way's reader returns one hit a cycle and a triplet reads about 1.3 to 2.1
 hits per layer. The build misses the period target, as the known-issues
-list says. The sizing runs below were made with the top-level testbench
-built by hand with P and C overridden, outside the make targets, each
-checked against the model. The first row is the design before the ways
-were balanced. The shipped row is also what `make test` gives.
+list says.
 
-| P, copies on layers 1 to 6 | sample_2000 cut | sample_2000_spread cut | Loop rate A / B | Start to release max A / B (window) |
-|---|---|---|---|---|
-| 2, ways by lane, 2 everywhere | 1,211 | 1,423 | 0.990 / 1.000 | 310 / 309 (300) |
-| 2, balanced, 2 everywhere | 606 | 1,074 | 0.986 / 1.000 | 309 / 310 (300) |
-| 4, balanced, 2 everywhere (shipped) | 31 | 260 | 0.991 / 1.000 | 312 / 308 (300), 222 / 220 (209) |
-| 6, balanced, 2 everywhere | 23 | 251 | 0.991 / 1.000 | 312 / 306 (300) |
-| 4, balanced, 3, 3, 2, 3, 3, 2 | 16 | 174 | 0.991 / 1.000 | 312 / 308 (300) |
+In `make test`, top_minimal/sample_2000 and top_minimal/sample_2000_spread
+cut 31 and 260 of 2,000 events and report 99.96% and 99.45% of the
+generated tracks, with fake rates of 0.0027 and 0.0025. Every cut event
+matches the model under its trailer's prefixes. In sample_2000 the loop
+rate is 0.991 on engine A and 1.000 on engine B, and the longest start to
+release is 312 cycles on A and 308 on B against a narrowest window of 300.
+In the spread run the longest start to release is 222 and 220 cycles
+against 209. The slowest event on engine A spends 60 cycles in the loop
+and 247 in the lanes after the loop, held back by projection, and each of
+the four ways takes 0.25 of the triplets.
 
-The shipped minimal build in `make test` (top_minimal/sample_2000 and
-top_minimal/sample_2000_spread) reports 99.96% and 99.45% of the generated
-tracks with fake rates of 0.0027 and 0.0025, and every cut event matches
-the model under its trailer's prefixes. Its slowest event on engine A
-spends 60 cycles in the loop and 247 in the lanes after the loop, held back
-by projection, and each of the four ways takes 0.25 of the triplets. The
-build without the R-z filter has the same projection load and the same
+The four balanced ways and two copies per layer were chosen by sizing runs
+outside the make targets, with P and C overridden in the top-level
+testbench and every run checked against the model. Ways chosen by lane,
+or two balanced ways, cut many times more events. Six ways, or three
+copies on layers 1, 2, 4 and 5, still cut events in both samples.
+
+The build without the R-z filter has the same projection load and the same
 cuts (top_no_rz/curved_10, top_no_rz/sample_200). The builds without the
 fitter and without duplicate removal pass their runs (curved_10, registers
 and seed_duplicates, which checks ties between candidates of one seed hit).
+
+The unit figures below were measured again on the tree of commit 4d7251c,
+by the unit tests of `make test` named in the last column, and all eight
+tests passed.
 
 | Unit figure | Target | Measured | Where |
 |---|---|---|---|
@@ -183,7 +214,7 @@ and seed_duplicates, which checks ties between candidates of one seed hit).
 | Expand against two lst_store units, back-to-back roads with one hit per bin | one road per cycle | 1.000 roads per cycle | `make test`, expand |
 | Expand, triplets formed per cycle otherwise | up to two | 2.000 | `make test`, expand |
 | Seed-parameter stage, items per cycle and way | one | 1.000, with one way stalled for 200 cycles while the others run | `make test`, expand_par |
-| Projection with every triplet dropped under the minimum hit count, two ways | | 240 triplets in 120 cycles | `make test`, project |
+| Projection with every triplet dropped under the minimum hit count, four ways | | 240 triplets in 60 cycles | `make test`, project |
 | Store hits per cycle, one reader alone on alternating banks | | 1.000 | `make test`, store |
 | Egress idle output cycles, back-to-back 20-track events | | 0 | `make test`, egress |
 | Fit, worst parameter error against double precision | one LSB | 0.50 LSB | `make test`, fit |
@@ -201,40 +232,75 @@ Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 | lst_pse | `make pnr-unit-pse` | 1,704 | +981.7 / +1213.2 ps | +3.6 / +15.4 ps | 0 | |
 | lst_align | `make pnr-unit-align` | 7,724 | +962.5 / +1275.6 ps | +17.9 / +20.2 ps | 0 | |
 | lst_coinc | `make pnr-unit-coinc` | 23,085 | +1117.7 / +1266.8 ps | +67.0 / +28.1 ps | 0 | 8.5 GB |
+| lst_expand_par | `make pnr-unit-expand_par` | 29,390 | +897.0 / +1169.0 ps | +71.8 / +32.3 ps | 0 | 8.0 GB |
+| lst_store, 8 readers on 2 copies | `make pnr-unit-store` | 36,662 | +344.6 / +855.0 ps | +81.7 / **-5.8** ps | 0 | 14.5 GB |
 
 The pse and align runs were made with their tables on pins, before the
 layout tops held them in flops. The coinc run holds its map in flops. Its
-first detailed routing was killed for memory by builds running beside it
-after one pass (10,101 violations, then 3,158), and the routing was run
-again from the global route alone, where it reached 0 violations in four
-passes. The flow took 13 minutes up to the global route and 47 minutes
-from there.
+first detailed routing ran out of memory beside other builds, so detailed
+routing was started again from the saved global route and reached 0
+violations in four passes. The expand_par run holds the seed coefficients
+in flops and took 54 minutes, with 0 violations after five passes of
+detailed routing.
 
-Synthesis and pre-placement timing of single units at `CFG_LAYOUT`
-(`make synth-unit-<unit>`, WC corner, no failing endpoint):
+The store run routed clean in 127 minutes, with 8,121 violations after
+the first pass of detailed routing and 0 after the last, but it misses
+hold at the BC corner by 5.8 ps. The five failing paths run from the
+write address and data flops into the register-file macros of the read
+copies, whose clock pins sit about 70 ps later in the clock tree and
+whose one Liberty view gives a 50 ps hold time at both corners. The flow
+repaired hold to 0 ps before routing and the route then added the rest.
+`syn/config.mk` now has the store's hold repair aim 20 ps past zero
+(`HOLD_SLACK_MARGIN`), and the second store layout with it has not been
+run yet.
 
-| Unit | Cells | Area | Worst setup slack |
-|---|---|---|---|
-| lst_expand with the seed parameters in the lane | 82,124 | 11,633.4 um2 | +1008.2 ps |
-| lst_expand after the move to lst_expand_par | 49,198 | 7,611.3 um2 | +1390.5 ps |
-| lst_expand_par, one way | 27,585 | 3,429.2 um2 | +1138.6 ps |
-| lst_project_way | 78,371 | 10,426.1 um2 | +794.5 ps |
-| lst_project, P = 1 | 80,350 | 10,688.2 um2 | +938.3 ps |
+Synthesis and pre-placement timing of single units at `CFG_LAYOUT` (WC
+corner, no failing endpoint). The first table is the current design.
 
-In a projection way the twelve prediction multiplies take about 25,700
-cells and the 12-entry triplet queue about 13,000. The way is above the
-60,000 cells that one layout run fits on this machine, which the
-known-issues list carries.
+| Unit | Run | Cells | Area | Worst setup slack |
+|---|---|---|---|---|
+| lst_expand | `make synth-unit-expand` | 49,198 | 7,611.3 um2 | +1390.5 ps |
+| lst_expand_par, one way | `make synth-unit-expand_par` | 27,585 | 3,429.2 um2 | +1138.6 ps |
+| lst_project_way | `make synth-unit-project_way` | 45,253 | 7,152.8 um2 | +1097.0 ps |
+| lst_project, P = 1 | `make synth-unit-project` | 47,480 | 7,448.0 um2 | +1080.8 ps |
+| lst_store, 8 readers on 2 copies, seed list | `make synth-unit-store` | 31,332 | 10,088.4 um2 | +1125.3 ps |
+
+The same targets gave these figures on earlier versions of the units:
+
+| Unit | Run | Cells | Area | Worst setup slack |
+|---|---|---|---|---|
+| lst_expand with the seed parameters in the lane | `make synth-unit-expand` | 82,124 | 11,633.4 um2 | +1008.2 ps |
+| lst_project_way, products in separate multipliers | `make synth-unit-project_way` | 78,371 | 10,426.1 um2 | +794.5 ps |
+| lst_project, P = 1, same | `make synth-unit-project` | 80,350 | 10,688.2 um2 | +938.3 ps |
+
+The store row is layer 1 of the minimal build (four lanes and four
+projection ways), the largest reader count of a shipped build. Its cells
+include 18 macros, ten fakeram7_128x64 and eight fakeregfile_128x64, and
+its worst path runs from `proc_buf` to the bitmap outputs. The store run
+took 51 s and the lst_expand_par run 293 s. In the first projection way
+the twelve prediction multiplies took about 25,700 cells and the 12-entry
+triplet queue about 13,000, which put the way above the roughly 60,000
+cells that one layout run fits in 24 GB. The way now adds each prediction's two products, offset
+and rounding in one carry-save tree and keeps every triplet field that
+only the candidate needs in four fakeregfile_128x64 macros written at
+entry, so that only the seed index and the last and none bits pass through
+its stages and queue. Its worst path ends at the `rd_req` port. The macros
+must hold their read data while a candidate waits on the output, which
+their simulation model does and the Liberty view cannot show.
 
 Full-size synthesis of `lst_top` (`make synth`, default build, ASAP7, WC
 corner at 2.78 ns, before placement, data pins only, reset arcs cut) was
 last run on the design before the read copies, the seed-parameter stage,
 the projection ways and the dedup hit tables in RAM, and gave these figures
-per unit. It has not been run on the current design. Each unit keeps one level of hierarchy so that the
-report can name it. The run took 2 hours 3 minutes, nearly all of it in ABC
-mapping one unit after another. It was made on the landed tree except for
-one later edit, which selects a store table slot with a mux instead of a
-multiplied index and computes the same function.
+per unit. It has not been run to the end on the current design, nor on
+the minimal build (`make synth-unit-top_minimal`). Both were started and
+stopped after 95 minutes, still in ABC, to free the machine for the CI
+run. Each unit keeps one
+level of hierarchy so that the report can name it. The run took 2 hours 3
+minutes, nearly all of it in ABC mapping one unit after another. It was
+made on the landed tree except for one later edit, which selects a store
+table slot with a mux instead of a multiplied index and computes the same
+function.
 
 | Unit | Instances | Cells | Macros | Area | Worst setup slack WC |
 |---|---|---|---|---|---|
@@ -267,27 +333,47 @@ multiplies, and the store's lookup port and read arbitration. The store's
 worst path runs from a projection job queue through the lookup port to a
 table macro's read address.
 
-Before the encoder lanes, the shared store lookup, the store's register-file
-tables and the third dedup buffer, the same run gave 1,960,683 cells and
-+433.2 ps. The six stores then held their tables in flops (890,907 cells),
-and the single-lane expand of both engines came to 117,397 cells.
-
-Per-unit synthesis at the layout sizes (`make synth-unit-<unit>`), before
-the encoder lanes, gave +1163.9 ps (pse), +1177.8 ps (align), +1214.6 ps
-(coinc), +704.4 ps (project) and +785.0 ps (store). lst_expand with shared
-bin reads gives +502.5 ps at 76,172 cells.
-
 Proofs (`make formal`), each at the `CFG_FORMAL` sizes (two lanes, 8
-candidates). The completion proofs cut every multiplier to a free value and
-give the other engine's readers free requests. From the progress bound, an
-uncut event ends within (G + 1)(3 + 2S + 8R + 2Y + 33I + X + P) cycles of its
-start, with G = 8, S seed hits, R roads, Y replay steps, I items into
-projection and X and P the hits returned to the lanes and to projection. The
-emission bound E of the top-level checker is the dedup trailer time at the
-candidate cap plus the fitter's latency, 16 + 4 + 2 x 128 + 5 = 281 cycles
-(134 in the minimal build), and a run that exceeds it fails. The same bounds
-run as concurrent assertions in every top-level run
-(`dv/formal/complete/lst_complete_bind.sv`, `dv/formal/dedup/lst_dedup_emit_check.sv`).
+candidates). The engine completion proofs and the way proofs on the real
+lanes give the other engine's readers free requests and cut two kinds of
+logic to values that are free in every cycle:
+
+- every multiplier (the aligned bases, the R-z products, the seed
+  parameters and the projection's partial products), because a free product
+  stands for any hit, table or seed and the multipliers would otherwise fill
+  the solver;
+- the projection's carry-save sums (`phi_part` and `z_part` of every layer
+  and way), because with free products they are free anyway and their adder
+  trees would be most of the model.
+
+A cut value can take its real value in every cycle, and the cut model then
+runs as the design does, assumptions included, so every trace of the design
+is also a trace of the cut model. A cut can therefore add a failure but
+cannot hide one. The proved properties are about control and the flow of
+items. The arithmetic behind the cuts is not part of them and is checked in
+simulation, by the prediction assertion of lst_project_way against the plain
+sum of products and by the model's expected tracks in the top-level tests.
+
+The way proof with free lanes also cuts the lane outputs, the flush and the
+projection's input ready, and drops the harness assumptions, which only adds
+behaviour. It assumes the lane contract in their place. That contract is
+checked on the real lanes by the real-lane proof, to its depth only. Its
+covers are reached on the free lanes, which shows that the contract does not
+rule out the cases they name, but not that the real lanes reach them. Each
+real-lane task runs for up to about 25 minutes on one core (`make formal`),
+close to the 30-minute limit of a task.
+
+From the progress bound, an uncut event ends within
+(G + 1)(3 + 2S + 8R + 2Y + 33I + X + P) cycles of its start, with G = 8, S
+seed hits, R roads, Y replay steps, I items into projection and X and P the
+hits returned to the lanes and to projection. The emission bound E of the
+top-level checker is the dedup trailer time at the candidate cap plus the
+fitter's latency, 16 + 4 + 2 x 128 + 5 = 281 cycles (134 in the minimal
+build), and a run that exceeds it fails. The same bounds run as concurrent
+assertions in every top-level run (`dv/formal/complete/lst_complete_bind.sv`,
+`dv/formal/dedup/lst_dedup_emit_check.sv`), and the way checks of
+`dv/formal/ways/lst_way_check.sv` run in the engine unit test (engines A and
+B with one and four ways).
 
 | Proof | Property | Result |
 |---|---|---|
@@ -299,40 +385,53 @@ run as concurrent assertions in every top-level run
 | complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B, with one and with two projection ways |
 | complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B, with one and with two projection ways |
 | complete, sequencer | a filled or cut head of the queue starts within H = max(B_E, E) cycles, and a filled event within Q(H + 1) - 1, for engines that end within B_E and an emission within E | proved, unbounded (abc pdr), at B_E = 6, E = 3 and at B_E = 3, E = 2 |
+| ways, free lanes | every item of a seed hit enters the way of its first item and reaches that way's projection input in production order, the last item last, with nothing lost or added, for lanes that keep the lane contract of the next row | proved, unbounded (k-induction, smtbmc bitwuzla), engine A with one, two and four projection ways, and every cover reached at two ways |
+| ways, real lanes | the lane contract (a lane holds an offered item until it is taken and keeps one seed hit until its last item, and one lane carries a seed hit in an event) and the properties of the previous row, on the real lanes, dispatch and projection | bounded, depth 36 (abc bmc3), engine A with one and with two projection ways, engine B with two; no assertion can fail before cycle 26, so the bound covers the first 10 cycles in which one can |
 | evseq | the fill buffer and the processing buffer are never the same, with free inputs on six links | proved, unbounded (abc pdr) |
 
-Mutants (`make mutants`, the rows of `dv/mutants/table.tsv`, drawn with
-`dv/mutants/draw.py` and committed before their first run) run in CI.
-`dv/mutants/lines.tsv` keeps each drawn line and the line before it, and
-the runner finds a row again only from these two lines, in any file of the
-row's unit. A row whose drawn line is gone, or whose fault does not build,
-leaves the table, and a full run fails with fewer than 30 live rows. Every
-survivor is given to eqy before a waiver counts. As `make test` does, the
-runner leaves out the runs that `dv/known_issues.txt` names, from the
-baseline and from every mutant alike. After the earlier expand, engine and
-dedup rewrites five rows left and a second draw added five, so 30 of 35
-rows are live. The rows on projection now find their lines in
-lst_project_way. In the last full run (`.ci/run`) 26 rows were
-killed, eqy proved m26 equivalent, m04 stays waived with its reason
-because eqy leaves it undecided, and the two sequencer rows m05 and m07
-had no baseline, because their test had gained a run that the known-issues
-list names. With that run left out, the two rows were run again alone and
-both were killed (m05 by the watchdog, m07 by an assertion).
+Mutants (`make mutants`) run in CI from two tables. The rows of
+`dv/mutants/table.tsv` were drawn with `dv/mutants/draw.py` and committed
+before their first run, and only they count toward the 30 rows of the
+requirements. The rows of `dv/mutants/placed.tsv` were placed by hand on
+logic written after the draws (read copies, projection ways and their drop
+stage, way choice, commit binding, header acceptance, dedup payload reads
+and CONFIG registers). `dv/mutants/lines.tsv` keeps each row's line and the
+line before it, and the runner finds a row again only from these two
+lines, in any file of the row's unit. A drawn row whose line is gone, or
+whose fault does not build, leaves the table, and a full run fails with
+fewer than 30 live drawn rows. A placed row that can no longer be placed
+fails the run. Every survivor is given to eqy before a waiver counts. As
+`make test` does, the runner leaves out the runs that `dv/known_issues.txt`
+names, and a top-level row generates only the cases of its own runs.
+
+The table has 37 drawn rows (m01 to m37) and 17 placed rows (p01 to p17).
+The runner finds no line for m02, m10, m16, m19, m22 and m23, which are
+gone after the dedup, expand and engine rewrites, so 31 drawn rows are
+live. It finds every placed row.
+
+The last run of `make mutants` (both tables, `MUTANT_JOBS=2 VJOBS=1`) was
+stopped after 66 minutes and gave no verdict. All 13 baselines passed, the
+engine baseline alone taking 30 minutes on a loaded machine. Of the rows
+that finished, m01, m03, m05 (by the watchdog) and m06 were killed, m02
+left the table because its line is gone, and m04 stays waived with its
+reason because eqy leaves lst_pse.vector_groups undecided. The other drawn
+rows and every placed row were not run.
 
 Coverage (`make coverage`) is collected in CI from the builds and runs of
 `make test`, with the cover points of `dv/cover/lst_cover*.sv` bound into
 every top-level build, and must reach 90% of lines and branches and hit
 every cover point. The exclusions, each printed with its reason, are the
 macro simulation models, the package files and the assertion blocks.
-Over every test it reaches 99.3% of lines (2,318 of 2,335) and 98.2% of
-branches (938 of 955), and every cover point is hit, each encoder lane's
-own, including both read copies of a bank serving at once, ways of both
-engines reading at once, lanes sharing a way and a way stalled while
-another moves. The store's unreached lines (89.3% of its lines are
+In the last `.ci/run` it reached 99.3% of lines (2,415 of 2,432) and 98.1%
+of branches (964 of 983), and every cover point was hit, each encoder
+lane's own, including both read copies of a bank serving at once, ways of
+both engines reading at once, lanes sharing a way and a way stalled while
+another moves. The store's unreached lines (89.3% of its lines were
 reached) are the two functions that map readers to copies, which run only
-at elaboration. The other lines and branches not reached are `default:` arms of case
-statements, the saturation branches of the expand, seed-parameter and fit
-arithmetic, and a dedup loop bound that is constant in every build.
+at elaboration. The other lines and branches not reached were `default:`
+arms of case statements, the saturation branches of the expand,
+seed-parameter and fit arithmetic, and a dedup loop bound that is constant
+in every build. `make coverage` has not been run since.
 
 ## Known issues
 
