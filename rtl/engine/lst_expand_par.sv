@@ -52,6 +52,8 @@ module lst_expand_par
     r.road     = t.road;
     r.last     = t.last;
     r.none     = t.none;
+    r.item     = t.item;
+    r.overflow = t.overflow;
     r.hit_s    = t.hit_s;
     r.hit_x    = t.hit_x;
     r.hit_y    = t.hit_y;

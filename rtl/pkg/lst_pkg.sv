@@ -139,6 +139,8 @@ package lst_pkg;
   localparam int unsigned FIT_ROW_W = FIT_INPUTS * COEF_W;
   localparam int unsigned APB_AW = 16;
   localparam int unsigned HALT_W = 16;
+  localparam int unsigned ITEM_W = 10;  // item number within a seed hit
+  localparam int unsigned ITEM_LIMIT = 2 ** ITEM_W - 1;  // items a seed hit may pass
   localparam int unsigned MINHIT_DROP_W = 3;  // minimum-hit drops a cycle, up to P + 1
 
   typedef logic [PHI_W-1:0] phi_t;
@@ -149,6 +151,7 @@ package lst_pkg;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [VER_W-1:0] ver_t;
   typedef logic [MINHIT_DROP_W-1:0] drop_count_t;
+  typedef logic [ITEM_W-1:0] item_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [PAR_W-1:0] par_t;
   typedef logic signed [BASE_W-1:0] base_t;
@@ -261,6 +264,8 @@ package lst_pkg;
     logic [ROAD_W-1:0] road;
     logic              last;      // last item of this seed hit
     logic              none;      // no triplet, only closes the seed hit
+    item_t             item;      // production number, the item count when none
+    logic              overflow;  // closing: the seed hit passed ITEM_LIMIT items
     lst_hit_t          hit_s;
     lst_hit_t          hit_x;
     lst_hit_t          hit_y;
@@ -275,6 +280,8 @@ package lst_pkg;
     logic [ROAD_W-1:0] road;
     logic              last;      // last item of this seed hit
     logic              none;      // no triplet, only closes the seed hit
+    item_t             item;      // production number, the item count when none
+    logic              overflow;  // closing: the seed hit passed ITEM_LIMIT items
     lst_hit_t          hit_s;
     lst_hit_t          hit_x;
     lst_hit_t          hit_y;
@@ -291,6 +298,7 @@ package lst_pkg;
   typedef struct packed {
     logic                 engine;    // 0 A, 1 B
     cnt_t                 seed_idx;
+    item_t                item;
     logic [ROAD_W-1:0]    road;
     bin_t                 ka;
     bin_t                 kb;
@@ -307,6 +315,7 @@ package lst_pkg;
     logic cut;         // event cut while processing
     logic cand_trunc;  // a candidate found the dedup buffer full
     logic egr_trunc;   // a track found the egress buffer full
+    logic item_trunc;  // a seed hit passed ITEM_LIMIT items
   } lst_tflags_t;
 
   typedef struct packed {
