@@ -173,6 +173,31 @@ module lst_expand
     end
   end
 
+  // Seed hits whose first road is in and whose closing item is not out,
+  // and the items sent for the oldest of them
+  logic        road_first;
+  logic [15:0] begun_seeds;
+  item_t       sent_items;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      road_first  <= 1'b1;
+      begun_seeds <= '0;
+      sent_items  <= '0;
+    end else if (flush) begin
+      road_first  <= 1'b1;
+      begun_seeds <= '0;
+      sent_items  <= '0;
+    end else begin
+      if (in_valid && in_ready) road_first <= in.last;
+      begun_seeds <= begun_seeds + 16'(in_valid && in_ready && road_first)
+          - 16'(out_valid && out_ready && out.last);
+      if (out_valid && out_ready) begin
+        sent_items <= out.last ? '0 : sent_items + 1'b1;
+      end
+    end
+  end
+
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid && $stable(
@@ -181,6 +206,18 @@ module lst_expand
   a_last_follows_road :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && out.last |-> open_seeds != '0);
+  a_item_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && !out.none |-> out.item == sent_items && out.item != item_t'(ITEM_LIMIT));
+  a_close_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && out.none |-> out.item == sent_items);
+  a_overflow_marker :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && out.overflow |-> out.none && out.last && out.item == item_t'(ITEM_LIMIT));
+  a_nothing_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid |-> begun_seeds != '0);
 `endif
 
 endmodule

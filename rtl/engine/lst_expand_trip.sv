@@ -85,6 +85,14 @@ module lst_expand_trip
   logic out_q_ready;
   lst_triplet_t res_item;
 
+  // ITEM NUMBER
+  item_t item_count;  // items of the current seed hit queued so far
+  logic item_full;  // item_count is ITEM_LIMIT
+  logic item_over;  // a triplet of the current seed hit was dropped
+  logic item_drop;
+  logic queue_valid;
+  lst_triplet_t queue_item;
+
   logic [LANES-1:0] rz_pass;
 
   // PIPELINE CONTROL
@@ -217,6 +225,48 @@ module lst_expand_trip
   // OUTPUT QUEUE
   assign res_item = res_emit[0] ? res[0] : res[1];
 
+  // Items are numbered as they enter the queue, one a cycle, so the number is
+  // a plain counter. Past ITEM_LIMIT a triplet still takes its turn but is not
+  // queued, which leaves the reads and the pipeline as they were, and the
+  // closing item of the seed hit turns into a bare marker with overflow set.
+  assign item_drop   = item_full && !res_item.none;
+  assign queue_valid = res_valid_item && (!item_drop || res_item.last);
+
+  always_comb begin
+    queue_item = res_item;
+    if (item_drop) begin
+      queue_item          = '0;
+      queue_item.seed_idx = res_item.seed_idx;
+      queue_item.last     = res_item.last;
+      queue_item.none     = 1'b1;
+    end
+    queue_item.item     = item_count;
+    queue_item.overflow = res_item.last && (item_over || item_drop);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_count <= '0;
+      item_full  <= 1'b0;
+      item_over  <= 1'b0;
+    end else if (flush) begin
+      item_count <= '0;
+      item_full  <= 1'b0;
+      item_over  <= 1'b0;
+    end else if (res_pop) begin
+      if (res_item.last) begin
+        item_count <= '0;
+        item_full  <= 1'b0;
+        item_over  <= 1'b0;
+      end else if (item_drop) begin
+        item_over <= 1'b1;
+      end else begin
+        item_count <= item_count + 1'b1;
+        item_full  <= (item_count == item_t'(ITEM_LIMIT - 1));
+      end
+    end
+  end
+
   // The queue's ready comes from its count alone, so out_ready does not
   // reach back through the pipeline loads into the replay and the lookup.
   // verilator lint_off PINCONNECTEMPTY
@@ -227,9 +277,9 @@ module lst_expand_trip
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (res_valid_item),
+      .in_valid (queue_valid),
       .in_ready (out_q_ready),
-      .in_data  (res_item),
+      .in_data  (queue_item),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out),
