@@ -301,6 +301,13 @@ module tb_expand
   int            seed_done    [$];  // cycle of the seed hit's last item
   bit            seed_open;
 
+  // Item numbers of the seed hit being expected, and the overflow markers
+  int            want_items;
+  bit            want_over;
+  int            over_planned;
+  int            over_seen;
+  int            over_failed_close;  // planned closing triplet failed the R-z test
+
   // Seed hits between their first road in and their last item out
   int            seed_start   [$];
   int            open_seeds;
@@ -386,11 +393,13 @@ module tb_expand
 
   function automatic string trip_text(input lst_triplet_t t);
     return $sformatf(
-        "seed %0d road %0d last %0b none %0b s %0d x %0d y %0d ka %0d kb %0d kc %0d",
+        "seed %0d road %0d last %0b none %0b item %0d overflow %0b s %0d x %0d y %0d ka %0d kb %0d kc %0d",
         t.seed_idx,
         t.road,
         t.last,
         t.none,
+        t.item,
+        t.overflow,
         t.hit_s.id,
         t.hit_x.id,
         t.hit_y.id,
@@ -398,6 +407,30 @@ module tb_expand
         t.kb,
         t.kc
     );
+  endfunction
+
+  // Numbers the passing triplets of a seed hit from 0 and gives the closing
+  // item the count. Past ITEM_LIMIT triplets are dropped, and the seed hit
+  // closes with a bare marker that carries the overflow flag.
+  function automatic void expect_item(input lst_triplet_t t);
+    lst_triplet_t marker;
+    if (!t.none && want_items == int'(ITEM_LIMIT)) begin
+      want_over = 1'b1;
+      if (!t.last) return;
+    end
+    if (t.none || want_over) begin
+      marker          = '0;
+      marker.seed_idx = t.seed_idx;
+      marker.last     = 1'b1;
+      marker.none     = 1'b1;
+      marker.item     = item_t'(want_items);
+      marker.overflow = want_over;
+      expected.push_back(marker);
+    end else begin
+      t.item = item_t'(want_items);
+      want_items++;
+      expected.push_back(t);
+    end
   endfunction
 
   function automatic void accept_road(input lst_road_t r);
@@ -409,7 +442,17 @@ module tb_expand
     all = road_triplets(CFG, tab, r, list_x, list_y, pass);
     foreach (pass[i]) if (!pass[i]) rz_fail_seen++;
     formed += all.size();
-    foreach (trips[i]) expected.push_back(without_par(trips[i]));
+    foreach (trips[i]) begin
+      lst_triplet_t t;
+      t = without_par(trips[i]);
+      expect_item(t);
+      if (t.last) begin
+        if (want_over) over_planned++;
+        if (want_over && t.none) over_failed_close++;
+        want_items = 0;
+        want_over  = 1'b0;
+      end
+    end
     if (!seed_open) begin
       seed_start.push_back(cycle);
       open_seeds++;
@@ -431,6 +474,8 @@ module tb_expand
       seed_open = 1'b0;
       seed_start.delete();
       open_seeds = 0;
+      want_items = 0;
+      want_over  = 1'b0;
     end
     if (rst_n && !flush) begin
       if (in_valid && in_ready && !lane_on) accept_road(in);
@@ -453,6 +498,7 @@ module tb_expand
           open_seeds--;
           seed_done.push_back(cycle);
         end
+        if (out.overflow) over_seen++;
         if (out.none) none_seen++;
         else trip_count++;
         if (out_count == 0) first_out = cycle;
@@ -682,6 +728,7 @@ module tb_expand
 
   int phase_named;
   int phase_read;
+  int phase_needed;
 
   task automatic drain(input string phase);
     int quiet;
@@ -706,8 +753,9 @@ module tb_expand
     end
     $display("%s: bins read %0d X, %0d Y, for %0d X, %0d Y named by the roads", phase,
              bins_read[0], bins_read[1], bins_named[0], bins_named[1]);
-    phase_named = bins_named[0] + bins_named[1];
-    phase_read  = bins_read[0] + bins_read[1];
+    phase_named  = bins_named[0] + bins_named[1];
+    phase_read   = bins_read[0] + bins_read[1];
+    phase_needed = bins_needed[0] + bins_needed[1];
     reads_clear();
   endtask
 
@@ -886,6 +934,8 @@ module tb_expand
     in = '0;
     first_in = -1;
     roads_in = 0;
+    want_items = 0;
+    want_over = 1'b0;
     valid_percent = 70;
     ready_percent = 70;
     latency_min = 1;
@@ -1049,6 +1099,85 @@ module tb_expand
       drain("flush");
     end
 
+    // ITEM LIMIT
+    // One or two roads on crowded bins, so that a seed hit passes exactly
+    // ITEM_LIMIT triplets, one more, or far more
+    begin
+      lst_hit_t seed;
+      lst_hit_t h;
+      int over_before;
+      int failed_before;
+      tab = random_tab(2);
+      tab.align[0] = '0;
+      tab.align[1] = '0;
+      tab.map[0].first_x = POS_W'(10);
+      tab.map[0].first_y = POS_W'(20);
+      tab.map[0].mask_x = 4'b0011;
+      tab.map[0].mask_y = 4'b0011;
+      tab.map[1].first_x = POS_W'(10);
+      tab.map[1].first_y = POS_W'(20);
+      tab.rz.tol = '1;
+      seed = make_hit(0, 5);
+      over_before = over_seen;
+      failed_before = over_failed_close;
+
+      // 33 X and 31 Y hits give 1,023 triplets
+      x.delete();
+      y.delete();
+      for (int i = 0; i < 33; i++) x.push_back(make_hit(i, 10));
+      for (int i = 0; i < 31; i++) y.push_back(make_hit(i, 20));
+      set_layers(x, y);
+      roads.delete();
+      for (int s = 0; s < 2; s++) roads.push_back(make_road(seed, s, 0, 0, 1, 1'b1));
+      send_roads(roads);
+      drain("item_limit_exact");
+      check(phase_read == phase_needed, "item_limit_exact: bins read differ from those needed");
+      check(over_seen == over_before, "item_limit_exact: overflow at exactly ITEM_LIMIT items");
+
+      // 32 by 32 hits, so the closing triplet is the one dropped
+      x.delete();
+      y.delete();
+      for (int i = 0; i < 32; i++) x.push_back(make_hit(i, 10));
+      for (int i = 0; i < 32; i++) y.push_back(make_hit(i, 20));
+      set_layers(x, y);
+      send_roads(roads);
+      drain("item_limit_over");
+      check(phase_read == phase_needed, "item_limit_over: bins read differ from those needed");
+      check(over_seen == over_before + 2, $sformatf(
+            "item_limit_over: %0d overflow markers of 2", over_seen - over_before));
+
+      // 128 hits in bins 10 and 11 of X and in bins 20 and 21 of Y. The R-z
+      // test passes where the Y hit's z equals the seed hit's, which fails
+      // the last triplet of road 0 (Y hit 64) and keeps two Y hits for z 5.
+      x.delete();
+      y.delete();
+      for (int i = 0; i < 128; i++) x.push_back(make_hit(i, 10 + i / 64));
+      for (int i = 0; i < 128; i++) begin
+        h = make_hit(i, 20 + i / 64);
+        h.z = (i == 64) ? z_t'(100) : (i == 10 || i == 11) ? z_t'(5) : z_t'(0);
+        y.push_back(h);
+      end
+      set_layers(x, y);
+      tab.rz.drx = 16'd1;
+      tab.rz.dry = 16'd0;
+      tab.rz.tol = '0;
+      roads.delete();
+      seed.z = '0;
+      roads.push_back(make_road(seed, 0, 0, 0, 0, 1'b1));
+      roads.push_back(make_road(seed, 1, 0, 0, 0, 1'b0));
+      roads.push_back(make_road(seed, 1, 0, 0, 1, 1'b1));
+      seed.z = z_t'(5);
+      roads.push_back(make_road(seed, 2, 0, 0, 0, 1'b0));
+      roads.push_back(make_road(seed, 2, 0, 0, 1, 1'b1));
+      send_roads(roads);
+      drain("item_limit_crowded");
+      check(phase_read == phase_needed, "item_limit_crowded: bins read differ from those needed");
+      check(over_seen == over_before + 4, $sformatf(
+            "item_limit_crowded: %0d overflow markers of 4", over_seen - over_before));
+      check(over_failed_close > failed_before,
+            "item_limit_crowded: no overflowed seed hit closed on a failed triplet");
+    end
+
     // Random roads over bins read from lst_store units
     set_layers(random_layer(100, 0, 200), random_layer(90, 0, 200));
     fill_real();
@@ -1174,6 +1303,8 @@ module tb_expand
 
     $display("%0d items compared, %0d closing items, %0d R-z failures", out_count, none_seen,
              rz_fail_seen);
+    check(over_seen == over_planned, $sformatf(
+          "%0d overflow markers seen, %0d planned", over_seen, over_planned));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) exit(1);
     $finish;

@@ -113,11 +113,13 @@ module tb_expand_par;
 
   function automatic string item_text(input lst_trip_t t);
     return $sformatf(
-        "seed %0d road %0d last %0b none %0b s %0d/%0d x %0d/%0d y %0d/%0d par %0d %0d %0d %0d",
+        "seed %0d road %0d last %0b none %0b item %0d overflow %0b s %0d/%0d x %0d/%0d y %0d/%0d par %0d %0d %0d %0d",
         t.seed_idx,
         t.road,
         t.last,
         t.none,
+        t.item,
+        t.overflow,
         t.hit_s.phi,
         int'(t.hit_s.z),
         t.hit_x.phi,
@@ -173,6 +175,8 @@ module tb_expand_par;
     t.ka       = bin_t'(rng());
     t.kb       = bin_t'(rng());
     t.kc       = bin_t'(rng());
+    t.item     = item_t'(rng());
+    t.overflow = 1'(rng());
     return t;
   endfunction
 
