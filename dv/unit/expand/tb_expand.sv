@@ -1301,8 +1301,8 @@ module tb_expand
           TRIPLET_RATE_TARGET
           ));
 
-    $display("%0d items compared, %0d closing items, %0d R-z failures", out_count, none_seen,
-             rz_fail_seen);
+    $display("%0d items compared, %0d closing items, %0d overflow markers, %0d R-z failures",
+             out_count, none_seen, over_seen, rz_fail_seen);
     check(over_seen == over_planned, $sformatf(
           "%0d overflow markers seen, %0d planned", over_seen, over_planned));
     $display("%0d passed, %0d failed", passed, failed);
