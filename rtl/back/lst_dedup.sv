@@ -49,10 +49,16 @@ module lst_dedup
     EM_TAIL
   } em_state_e;
 
+  // Output order, compared as one number with engine A first
+  typedef struct packed {
+    logic           engine;
+    cnt_t           seed;
+    lst_pkg::item_t item;    // the type parameter item_t hides the package's
+  } key_t;
+
   // Fields compared across the buffer, kept in flops
   typedef struct packed {
-    logic             engine;
-    cnt_t             seed;
+    key_t             key;
     logic [CHI_W-1:0] chi2;
   } entry_t;
 
@@ -154,6 +160,7 @@ module lst_dedup
   logic     [IW-1:0] store_slot;
   logic              in_engine;
   cnt_t              in_seed;
+  key_t              in_key;
   logic              other_end;
   entry_t            in_entry;
   payload_t          in_payload;
@@ -162,6 +169,7 @@ module lst_dedup
 
   assign in_engine = in_q.cand.engine;
   assign in_seed = in_q.cand.seed_idx;
+  assign in_key = '{engine: in_engine, seed: in_seed, item: in_q.cand.item};
   assign col_start = start_in && (buf_state[col_sel] == BUF_FREE);
   assign col_cand = in_q_valid && (in_q.kind == ITEM_CAND) && (buf_state[col_sel] == BUF_COLLECT);
   assign col_end = in_q_valid && (in_q.kind == ITEM_END) && (buf_state[col_sel] == BUF_COLLECT);
@@ -176,8 +184,7 @@ module lst_dedup
   assign drop_lowest = !trunc_seen[col_sel][in_engine]
       || (in_seed < trunc_prefix[col_sel][in_engine]);
 
-  assign in_entry.engine = in_engine;
-  assign in_entry.seed = in_seed;
+  assign in_entry.key = in_key;
   assign in_entry.chi2 = in_q.cand.chi2;
 
   assign in_payload.road = in_q.cand.road;
@@ -189,12 +196,14 @@ module lst_dedup
   assign in_payload.id = in_q.cand.id;
 
   // ORDER OF AN ARRIVAL
-  // Output order is engine, then seed index, then arrival. Rank is
+  // Output order is the key (engine, seed index, item number). Rank is
   // chi-square, then output order. Stage 1 compares the arrival with every
   // stored entry, stage 2 counts the entries before it in groups, and the
   // buffer adds the sum in stage 3. A buffer is full one cycle after its
   // last store at the earliest and the header takes one more, so the order
-  // is settled before the first step reads it.
+  // is settled before the first step reads it. A stored entry with the
+  // arrival's own key counts as ahead of it, which keeps positions distinct
+  // should a key ever repeat.
   logic [     N-1:0]         pos_ahead;
   logic [     N-1:0]         rank_ahead;
   logic                      pc1_valid;
@@ -216,8 +225,7 @@ module lst_dedup
 
   always_comb begin
     for (int j = 0; j < N; j++) begin
-      pos_ahead[j] = col_valid[j] && ((!col_entry[j].engine && in_engine)
-          || ((col_entry[j].engine == in_engine) && (col_entry[j].seed <= in_seed)));
+      pos_ahead[j] = col_valid[j] && (col_entry[j].key <= in_key);
       rank_ahead[j] = col_valid[j] && ((col_entry[j].chi2 < in_q.cand.chi2)
           || ((col_entry[j].chi2 == in_q.cand.chi2) && pos_ahead[j]));
     end
@@ -348,7 +356,7 @@ module lst_dedup
       eligible <= '0;
     end else if (em_head) begin
       for (int j = 0; j < N; j++) begin
-        eligible[j] <= em_valid[j] && (em_entry[j].seed < em_prefix[em_entry[j].engine]);
+        eligible[j] <= em_valid[j] && (em_entry[j].key.seed < em_prefix[em_entry[j].key.engine]);
       end
     end
   end
@@ -416,6 +424,8 @@ module lst_dedup
         mark[col_sel].flags.cut <= mark[col_sel].flags.cut || in_q.mark.flags.cut;
         mark[col_sel].flags.cand_trunc          <= mark[col_sel].flags.cand_trunc
             || in_q.mark.flags.cand_trunc;
+        mark[col_sel].flags.item_trunc          <= mark[col_sel].flags.item_trunc
+            || in_q.mark.flags.item_trunc;
         if (other_end) begin
           buf_state[col_sel] <= BUF_FULL;
           col_sel            <= next_buffer(col_sel);
@@ -565,8 +575,9 @@ module lst_dedup
   always_comb begin
     out_next               = '0;
     out_next.kind          = ITEM_CAND;
-    out_next.cand.engine   = o2_entry.engine;
-    out_next.cand.seed_idx = o2_entry.seed;
+    out_next.cand.engine   = o2_entry.key.engine;
+    out_next.cand.seed_idx = o2_entry.key.seed;
+    out_next.cand.item     = o2_entry.key.item;
     out_next.cand.road     = rd_data.road;
     out_next.cand.ka       = rd_data.ka;
     out_next.cand.kb       = rd_data.kb;
@@ -628,6 +639,40 @@ module lst_dedup
     (em_head || em_tail) |-> !(o2_valid && o2_kept));
   a_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) !(survive_rd_en && o1_rd_en));
+
+  // Keys are unique in an event, because a lane numbers each item of its
+  // seed hit once and the engines differ. Equal keys would still get
+  // distinct positions, by arrival.
+  logic [N-1:0] key_taken;
+
+  always_comb begin
+    for (int j = 0; j < N; j++) key_taken[j] = col_valid[j] && (col_entry[j].key == in_key);
+  end
+
+  a_key_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> key_taken == '0);
+
+  // Every stored candidate, kept or not, is stepped in ascending key order
+  logic order_seen;
+  key_t order_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_seen <= 1'b0;
+    end else if (em_head) begin
+      order_seen <= 1'b0;
+    end else if (o2_valid) begin
+      order_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (o2_valid) order_last <= o2_entry.key;
+  end
+
+  a_key_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    o2_valid && order_seen |-> o2_entry.key > order_last);
 `endif
 
 endmodule

@@ -3,7 +3,7 @@ module lst_dedup_buffer
   import lst_pkg::*;
 #(
     parameter lst_cfg_t CFG = CFG_DEFAULT,
-    parameter int unsigned ENTRY_W = 25,
+    parameter int unsigned ENTRY_W = 35,
     parameter int unsigned PAY_W = 154,
     parameter bit RANKED = 1'b1,  // keep chi-square ranks
     localparam int unsigned N = CFG.cand_count,

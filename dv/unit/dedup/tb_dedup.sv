@@ -70,6 +70,10 @@ module tb_dedup;
     cnt_t prefix[2];
     logic cut[2];
     int lanes;  // encoder lanes that reorder seed hits, 1 keeps seed order
+    int ways;  // projection ways that interleave the items of one seed hit
+    int shuffle;  // items of a seed hit: 0 in production order, 1 reversed, 2 shuffled, 3 any
+    bit numbered = 0;
+    bit item_trunc[2];
     lst_item_t stream[$];  // arrival order
     int kept;  // tracks the default build emits
     int stored;
@@ -101,7 +105,11 @@ module tb_dedup;
     ev.prefix[1] = 8'd128;
     ev.cut[0] = 1'b0;
     ev.cut[1] = 1'b0;
+    ev.item_trunc[0] = 1'b0;
+    ev.item_trunc[1] = 1'b0;
     ev.lanes = lanes;
+    ev.ways = (lanes == 1) ? 1 : rng.range(1, 4);
+    ev.shuffle = (lanes == 1) ? 0 : 3;
     return ev;
   endfunction
 
@@ -134,36 +142,115 @@ module tb_dedup;
     return r;
   endfunction
 
-  // ARRIVAL ORDER
-  // Each lane takes whole seed hits in seed order, and the lanes' outputs
-  // merge in any order. Seed hits of different lanes interleave, while one
-  // seed hit keeps its production order.
-  function automatic void lane_order(input lst_cand_t produced[$], input int lanes,
-                                     output lst_cand_t arrived[$]);
-    lst_cand_t lane_q[MAX_LANES][$];
-    int        i;
-    int        left;
-    arrived.delete();
-    i = 0;
-    while (i < produced.size()) begin
-      int lane;
-      int seed;
-      lane = rng.range(0, lanes - 1);
-      seed = int'(produced[i].seed_idx);
-      while (i < produced.size() && int'(produced[i].seed_idx) == seed) begin
-        lane_q[lane].push_back(produced[i]);
+  // ITEM NUMBERS
+  // The items of a seed hit are numbered in production order. Drops before
+  // the buffer (minimum hits, chi-square cut) leave gaps, and some seed hits
+  // end at the last number below the item limit.
+  function automatic void number_items(input event_c ev);
+    if (ev.numbered) return;
+    ev.numbered = 1'b1;
+    for (int e = 0; e < 2; e++) begin
+      int i;
+      i = 0;
+      while (i < ev.cands[e].size()) begin
+        int first;
+        int count;
+        int number;
+        int style;
+        first = i;
+        while (i < ev.cands[e].size() && ev.cands[e][i].seed_idx == ev.cands[e][first].seed_idx)
         i++;
+        count  = i - first;
+        style  = rng.range(0, 3);
+        number = (style == 3) ? ITEM_LIMIT - count : 0;
+        for (int k = first; k < i; k++) begin
+          ev.cands[e][k].item = item_t'(number);
+          number++;
+          if (style == 2 && number + (i - k) < ITEM_LIMIT - 40) number += rng.range(0, 40);
+        end
       end
     end
-    left = produced.size();
+  endfunction
+
+  function automatic void permute(ref lst_cand_t items[$], input int style);
+    if (style == 3) style = rng.range(0, 2);
+    if (style == 1) begin
+      items.reverse();
+    end else if (style == 2) begin
+      for (int i = items.size() - 1; i > 0; i--) begin
+        int        j;
+        lst_cand_t held;
+        j        = rng.range(0, i);
+        held     = items[i];
+        items[i] = items[j];
+        items[j] = held;
+      end
+    end
+  endfunction
+
+  function automatic void merge_queues(ref lst_cand_t queues[MAX_LANES][$], input int count,
+                                       output lst_cand_t merged[$]);
+    int left;
+    merged.delete();
+    left = 0;
+    for (int q = 0; q < count; q++) left += queues[q].size();
     while (left > 0) begin
-      int lane;
-      lane = rng.range(0, lanes - 1);
-      if (lane_q[lane].size() != 0) begin
-        arrived.push_back(lane_q[lane].pop_front());
+      int q;
+      q = rng.range(0, count - 1);
+      if (queues[q].size() != 0) begin
+        merged.push_back(queues[q].pop_front());
         left--;
       end
     end
+  endfunction
+
+  // ARRIVAL ORDER
+  // Each lane takes whole seed hits in seed order and offers a seed hit's
+  // items in the order chosen by shuffle, standing in for the ways that
+  // finish them out of order. The lanes merge in any order, and the merged
+  // items are dealt one by one to ways that merge again in any order.
+  function automatic void lane_order(input lst_cand_t produced[$], input event_c ev,
+                                     output lst_cand_t arrived[$]);
+    lst_cand_t lane_q[MAX_LANES] [$];
+    lst_cand_t way_q [MAX_LANES] [$];
+    lst_cand_t merged[        $];
+    int        i;
+    i = 0;
+    while (i < produced.size()) begin
+      int        lane;
+      lst_cand_t group[$];
+      lane = rng.range(0, ev.lanes - 1);
+      group.delete();
+      group.push_back(produced[i]);
+      i++;
+      while (i < produced.size() && produced[i].seed_idx == group[0].seed_idx) begin
+        group.push_back(produced[i]);
+        i++;
+      end
+      permute(group, ev.shuffle);
+      foreach (group[k]) lane_q[lane].push_back(group[k]);
+    end
+    merge_queues(lane_q, ev.lanes, merged);
+    foreach (merged[k]) way_q[rng.range(0, ev.ways-1)].push_back(merged[k]);
+    merge_queues(way_q, ev.ways, arrived);
+    tally.check(arrived.size() == produced.size(), "arrival keeps every item");
+  endfunction
+
+  // Engines never repeat a key (engine, seed index, item number) in an event
+  function automatic void check_keys(input event_c ev);
+    int repeats = 0;
+    for (int e = 0; e < 2; e++) begin
+      foreach (ev.cands[e][k]) begin
+        if (ev.cands[e][k].engine != 1'(e)) repeats++;
+        for (int j = 0; j < k; j++) begin
+          if (ev.cands[e][j].seed_idx == ev.cands[e][k].seed_idx
+              && ev.cands[e][j].item == ev.cands[e][k].item)
+            repeats++;
+        end
+      end
+    end
+    tally.check(repeats == 0, $sformatf(
+                "event %0d: %0d candidates repeat a key", ev.ctx.tag, repeats));
   endfunction
 
   // Merge the two engine streams in a random order, each kept in its own order
@@ -177,8 +264,10 @@ module tb_dedup;
     start = '0;
     start.kind = ITEM_START;
     start.mark.ctx = ev.ctx;
+    number_items(ev);
+    check_keys(ev);
     for (int e = 0; e < 2; e++) begin
-      lane_order(ev.cands[e], ev.lanes, arrived[e]);
+      lane_order(ev.cands[e], ev, arrived[e]);
       // the other engine's fields of an END marker carry noise
       fin[e] = '0;
       fin[e].kind = ITEM_END;
@@ -201,6 +290,7 @@ module tb_dedup;
       fin[e].mark.loop_cycles[e] = 16'(rng.next());
       fin[e].mark.flags = '0;
       fin[e].mark.flags.cut = ev.cut[e];
+      fin[e].mark.flags.item_trunc = ev.item_trunc[e];
       next[e] = 0;
       started[e] = 0;
     end
@@ -247,6 +337,11 @@ module tb_dedup;
     return n;
   endfunction
 
+  function automatic bit goes_after(input lst_cand_t a, input lst_cand_t b);
+    if (a.seed_idx != b.seed_idx) return a.seed_idx > b.seed_idx;
+    return a.item > b.item;
+  endfunction
+
   function automatic void model_event(input event_c ev, input int dut);
     lst_cand_t order       [$];
     bit        keep        [$];
@@ -283,12 +378,12 @@ module tb_dedup;
       if (dropped[e] && dropped_seed[e] < int'(prefix[e])) prefix[e] = cnt_t'(dropped_seed[e]);
     end
 
-    // output order: engine, seed index, arrival; then the prefix filter
+    // output order: engine, seed index, item number; then the prefix filter
     for (int e = 0; e < 2; e++) begin
       lst_cand_t sorted[$];
       foreach (stored_by[e][i]) begin
         int at = sorted.size();
-        while (at > 0 && sorted[at-1].seed_idx > stored_by[e][i].seed_idx) at--;
+        while (at > 0 && goes_after(sorted[at-1], stored_by[e][i])) at--;
         sorted.insert(at, stored_by[e][i]);
       end
       foreach (sorted[i]) begin
@@ -336,6 +431,7 @@ module tb_dedup;
     mark.cands = cnt_t'(stored);
     mark.flags.cut = ev.cut[0] || ev.cut[1];
     mark.flags.cand_trunc = dropped[0] || dropped[1];
+    mark.flags.item_trunc = ev.item_trunc[0] || ev.item_trunc[1];
 
     item = '0;
     item.kind = ITEM_START;
@@ -631,6 +727,95 @@ module tb_dedup;
     drain("interleaved seed hits");
   endtask
 
+  // Arrivals inside a seed hit that come after a higher item number
+  function automatic int late_items(input event_c ev);
+    int late = 0;
+    for (int i = 0; i < ev.stream.size(); i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (ev.stream[i].kind == ITEM_CAND && ev.stream[j].kind == ITEM_CAND
+            && ev.stream[i].cand.engine == ev.stream[j].cand.engine
+            && ev.stream[i].cand.seed_idx == ev.stream[j].cand.seed_idx
+            && ev.stream[i].cand.item < ev.stream[j].cand.item)
+          late++;
+      end
+    end
+    return late;
+  endfunction
+
+  // Items of a seed hit arrive reversed or shuffled; equal chi-square
+  // inside a seed hit goes to the lower item number
+  task automatic test_item_order();
+    event_c ev;
+    int     late;
+    int     first_kept;
+
+    // five copies per seed hit, reversed: only item 0 of each survives
+    ev = new_event(6, 2);
+    ev.shuffle = 1;
+    ev.ways = 1;
+    for (int s = 0; s < 4; s++) begin
+      lst_cand_t c;
+      c = with_ids(new_cand(1'b0, s, 7), 8 * s);
+      for (int k = 0; k < 5; k++) ev.cands[0].push_back(c);
+    end
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        ev.cands[1].push_back(with_ids(new_cand(1'b1, s, 9 - k), 30 + 7 * (4 * s + k)));
+      end
+    end
+    make_stream(ev, 0);
+    foreach (ev.cands[0][i]) begin
+      if (i % 5 == 0) begin
+        for (int j = 0; j < ev.stream.size(); j++) begin
+          if (ev.stream[j].kind == ITEM_CAND && ev.stream[j].cand.engine == 1'b0
+              && ev.stream[j].cand.seed_idx == ev.cands[0][i].seed_idx) begin
+            tally.check(ev.stream[j].cand.item == ev.cands[0][i+4].item, $sformatf(
+                        "item order: seed hit %0d arrives from its last item", i / 5));
+            break;
+          end
+        end
+      end
+    end
+    launch(ev, 0, 0, 1'b0);
+    tally.check(ev.kept == 4 + 12, $sformatf("item order: model keeps %0d of 16", ev.kept));
+    first_kept = out_check[0].items.size() - 1 - ev.kept;
+    for (int s = 0; s < 4; s++) begin
+      tally.check(out_check[0].items[first_kept+s].cand.item == ev.cands[0][5*s].item, $sformatf(
+                  "item order: seed hit %0d keeps its first item", s));
+    end
+
+    // shuffled over several lanes and ways, chi-square ties and shared hits
+    late = 0;
+    for (int k = 0; k < 24; k++) begin
+      ev = new_event((k % 3 == 0) ? 0 : rng.range(1, 4), 3);
+      ev.shuffle = (k % 2 == 0) ? 2 : 1;
+      ev.ways = (k % 2 == 0) ? 4 : 1;
+      for (int e = 0; e < 2; e++) begin
+        for (int s = 0; s < 8; s++) begin
+          int copies;
+          copies = rng.range(1, 9);
+          for (int i = 0; i < copies; i++) begin
+            lst_cand_t c;
+            c = new_cand(1'(e), s, rng.range(3, 5));
+            for (int l = 0; l < LAYERS; l++) c.id[l] = hit_id_t'(rng.range(0, 2));
+            ev.cands[e].push_back(c);
+          end
+        end
+        ev.prefix[e] = cnt_t'(rng.percent(25) ? rng.range(0, 8) : 8);
+        ev.cut[e] = (ev.prefix[e] < 8);
+      end
+      ev.item_trunc[1] = (k % 4 == 1);
+      make_stream(ev, 0);
+      late += late_items(ev);
+      launch(ev, 0, 0, 1'b0);
+      tally.check(
+          out_check[0].items[out_check[0].items.size()-1].mark.flags.item_trunc == (k % 4 == 1),
+          "item order: model carries the item truncation flag");
+    end
+    tally.check(late > 200, $sformatf("item order: %0d arrivals after a higher item", late));
+    drain("items out of order");
+  endtask
+
   task automatic test_prefix();
     event_c ev;
     lst_cand_t c;
@@ -756,6 +941,7 @@ module tb_dedup;
       end
       ev.prefix[e] = cnt_t'(rng.percent(20) ? rng.range(0, seed + 1) : seed + 1);
       ev.cut[e] = rng.percent(10);
+      ev.item_trunc[e] = rng.percent(5);
     end
     return ev;
   endfunction
@@ -842,8 +1028,9 @@ module tb_dedup;
     ev = new_event(1, 1);
     c  = with_ids(new_cand(1'b0, 0, 4), 0);
     ev.cands[0].push_back(c);
-    c.id[5] = 7'd99;
-    c.chi2  = 9;
+    c.engine = 1'b1;
+    c.id[5]  = 7'd99;
+    c.chi2   = 9;
     ev.cands[1].push_back(c);
     launch(ev);
     tally.check(ev.kept == 1, "force: model keeps one of two");
@@ -878,6 +1065,7 @@ module tb_dedup;
     test_ties();
     test_survivor();
     test_interleave();
+    test_item_order();
     test_prefix();
     test_overflow();
     test_latch();
