@@ -495,7 +495,9 @@ the event is flagged, and the prefix of its engine ends at its seed index if
 that is lower (see Truncation).
 
 Output order is engine A then engine B, each by seed index, and within a
-seed hit in arrival order. Candidates beyond their engine's prefix are
+seed hit by item number. Candidates of one seed hit can reach the buffer in
+any order, and the buffer orders them by this key (engine, seed index, item
+number), which is unique within an event. Candidates beyond their engine's prefix are
 removed first. Two candidates share a hit when they have a hit on the same
 layer with the same id. With the duplicate threshold ``DUP_N`` (1 to 6),
 survival is decided in rank order. A candidate ranks before another when
@@ -625,6 +627,8 @@ Trailer (with ``m_trk_tlast``):
      - some layer truncated at 128 hits
    * - 23:16
      - candidates that entered the candidate buffer
+   * - 15
+     - item truncation (a seed hit passed the item limit)
 
 Truncation and prefixes
 -----------------------
@@ -924,7 +928,7 @@ event's trailer is written or the event is dropped. Totals saturate at
      - 0
      - bits 7:0 tag, bits 15:8 version, bit 16 malformed, bit 17 cut, bit 18
        candidate buffer full, bit 19 output buffer full, bit 20 some layer
-       truncated, bit 21 dropped
+       truncated, bit 21 dropped, bit 22 item truncation
    * - 0x013C
      - EV_PREFIX
      - RO
@@ -959,8 +963,9 @@ event's trailer is written or the event is dropped. Totals saturate at
      - TOT_TRUNCATED
      - RO
      - 0
-     - bits 31:0 events with a truncated layer, a full candidate buffer or a
-       full output buffer (a cut alone counts in TOT_CUT only)
+     - bits 31:0 events with a truncated layer, a full candidate buffer, a
+       full output buffer or an item truncation (a cut alone counts in
+       TOT_CUT only)
    * - 0x0190
      - TOT_DROPPED
      - RO

@@ -57,6 +57,7 @@ module lst_egress
     word[25]    = mark.ctx.malformed;
     word[24]    = |mark.ctx.layer_trunc;
     word[23:16] = mark.cands;
+    word[15]    = mark.flags.item_trunc;
     return word;
   endfunction
 

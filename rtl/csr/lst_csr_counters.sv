@@ -90,9 +90,10 @@ module lst_csr_counters
 
   assign ev_cut = stat.mark.ctx.cut || stat.mark.flags.cut;
   assign ev_trunc = stat.mark.flags.cand_trunc || stat.mark.flags.egr_trunc
-                    || (|stat.mark.ctx.layer_trunc);
+                    || stat.mark.flags.item_trunc || (|stat.mark.ctx.layer_trunc);
   assign ev_flags = {
-    2'b00,
+    1'b0,
+    stat.mark.flags.item_trunc,
     stat.dropped,
     |stat.mark.ctx.layer_trunc,
     stat.mark.flags.egr_trunc,

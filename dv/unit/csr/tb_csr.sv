@@ -658,6 +658,7 @@ module tb_csr;
     s.mark.flags.cut        = ($urandom_range(0, 5) == 0);
     s.mark.flags.cand_trunc = ($urandom_range(0, 5) == 0);
     s.mark.flags.egr_trunc  = ($urandom_range(0, 5) == 0);
+    s.mark.flags.item_trunc = ($urandom_range(0, 5) == 0);
     return s;
   endfunction
 
@@ -665,8 +666,9 @@ module tb_csr;
   function automatic void count_event(input lst_evstat_t s);
     logic cut;
     logic trunc;
-    cut   = s.mark.ctx.cut || s.mark.flags.cut;
-    trunc = s.mark.flags.cand_trunc || s.mark.flags.egr_trunc || (s.mark.ctx.layer_trunc != 0);
+    cut = s.mark.ctx.cut || s.mark.flags.cut;
+    trunc = s.mark.flags.cand_trunc || s.mark.flags.egr_trunc || s.mark.flags.item_trunc
+        || (s.mark.ctx.layer_trunc != 0);
     for (int l = 0; l < 6; l++) exp_ev[l] = 32'(s.mark.ctx.hits[l]);
     exp_ev['h18/4] = 32'(s.mark.seeds[0]);
     exp_ev['h1C/4] = 32'(s.mark.seeds[1]);
@@ -677,7 +679,8 @@ module tb_csr;
     exp_ev['h30/4] = 32'(s.mark.cands);
     exp_ev['h34/4] = 32'(s.mark.tracks);
     exp_ev['h38/4] = {
-      10'd0,
+      9'd0,
+      s.mark.flags.item_trunc,
       s.dropped,
       (s.mark.ctx.layer_trunc != 0),
       s.mark.flags.egr_trunc,
@@ -1089,6 +1092,36 @@ module tb_csr;
     read_all("after clear");
     counter_traffic(50);
     read_all("after clear and traffic");
+
+    // An item truncation alone sets EV_INFO bit 22 and counts as truncated
+    begin
+      lst_evstat_t        one;
+      logic        [31:0] info;
+      logic        [31:0] total_before;
+      logic        [31:0] total_after;
+      logic               err;
+      apb_read(A_TOT + 'hC, total_before, err);
+      one = random_stat();
+      one.dropped = 1'b0;
+      one.mark.ctx.layer_trunc = '0;
+      one.mark.flags = '0;
+      one.mark.flags.item_trunc = 1'b1;
+      @(negedge clk);
+      stat_valid = 1'b1;
+      stat = one;
+      count_event(one);
+      @(negedge clk);
+      drive_inputs_idle();
+      repeat (2) @(negedge clk);
+      apb_read(A_EV + 'h38, info, err);
+      check(!err && info[23:16] == 8'h40, $sformatf(
+            "item truncation: EV_INFO flags 0x%02h, expected 0x40", info[23:16]));
+      apb_read(A_TOT + 'hC, total_after, err);
+      check(!err && total_after == total_before + 1, $sformatf(
+            "item truncation: TOT_TRUNCATED %0d after %0d", total_after, total_before));
+      read_expect(A_EV + 'h38, "item truncation snapshot");
+      read_expect(A_TOT + 'hC, "item truncation total");
+    end
 
     // Saturation: the window-drop total is preloaded near the top, because
     // counting there takes 2^32 strobes

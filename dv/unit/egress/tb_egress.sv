@@ -87,6 +87,7 @@ module tb_egress;
       mark.ctx.layer_trunc  = 6'(rnd());
       mark.flags.cut        = 1'(rnd());
       mark.flags.cand_trunc = 1'(rnd());
+      mark.flags.item_trunc = 1'(rnd());
     end
     for (int l = 0; l < LAYERS; l++) mark.ctx.hits[l] = cnt_t'(rnd_range(0, 128));
     mark.prefix[0] = cnt_t'(rnd_range(0, 128));
@@ -102,6 +103,7 @@ module tb_egress;
     cand          = '0;
     cand.engine   = 1'(rnd());
     cand.seed_idx = cnt_t'(rnd_range(0, 127));
+    cand.item     = item_t'(rnd());
     cand.road     = 7'(rnd());
     cand.ka       = bin_t'(rnd());
     cand.kb       = bin_t'(rnd());
@@ -157,7 +159,8 @@ module tb_egress;
       m.ctx.malformed,
       |m.ctx.layer_trunc,
       m.cands,
-      16'd0
+      m.flags.item_trunc,
+      15'd0
     };
   endfunction
 
@@ -252,10 +255,11 @@ module tb_egress;
   endtask
 
   // One event: header, tracks and trailer on consecutive cycles
-  task automatic send_event(input int tracks, input bit flagged);
+  task automatic send_event(input int tracks, input bit flagged, input bit item_trunc = 1'b0);
     lst_item_t it;
     lst_mark_t mark;
     mark = rand_mark(tracks, flagged);
+    if (item_trunc) mark.flags.item_trunc = 1'b1;
     tag_next++;
     it = '0;
     it.kind = ITEM_START;
@@ -288,9 +292,12 @@ module tb_egress;
   bit count_gaps = 1'b0;
   int gap_start = 0;  // gaps count once the first word of the run is out
 
+  int item_trunc_seen = 0;  // trailers with the item truncation bit
+
   always @(posedge clk) begin
     if (rst_n && m_tvalid && m_tready) begin
       words_seen++;
+      if (m_tlast && m_tdata[15]) item_trunc_seen++;
       if (exp_words.size() == 0) begin
         check(1'b0, $sformatf("unexpected word %h", m_tdata));
       end else begin
@@ -388,6 +395,18 @@ module tb_egress;
     end
     drain("backpressure");
     ready_percent = 100;
+
+    // item truncation alone sets trailer bit 15 and the report's flag
+    begin
+      int seen_before;
+      seen_before = item_trunc_seen;
+      send_event(3, 1'b0, 1'b1);
+      send_event(2, 1'b0);
+      drain("item truncation");
+      check(item_trunc_seen == seen_before + 1, $sformatf(
+            "item truncation: %0d trailers with bit 15, expected 1", item_trunc_seen - seen_before
+            ));
+    end
 
     // a 216-cycle stall from the header of a 128-track event, then a 20-track event
     for (int variant = 0; variant < 2; variant++) begin
