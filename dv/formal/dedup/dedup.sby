@@ -2,6 +2,7 @@
 emit prove
 emit_keep_all prove
 emit_cover
+order prove
 
 [options]
 prove: mode prove
@@ -14,8 +15,13 @@ prove: smtbmc yices
 emit_cover: smtbmc yices
 
 [script]
-~emit_keep_all: read_slang -DSYNTHESIS lst_pkg.sv lst_tab_reg.sv lst_ram_sp.sv fakeram7_128x64.sv fakeram7_64x256.sv lst_dedup_buffer.sv lst_dedup_survive.sv lst_dedup.sv lst_dedup_emit_check.sv lst_dedup_fv.sv --top lst_dedup_fv
+emit: read_slang -DSYNTHESIS lst_pkg.sv lst_tab_reg.sv lst_ram_sp.sv fakeram7_128x64.sv fakeram7_64x256.sv lst_dedup_buffer.sv lst_dedup_survive.sv lst_dedup.sv lst_dedup_emit_check.sv lst_dedup_fv.sv --top lst_dedup_fv
+emit_cover: read_slang -DSYNTHESIS lst_pkg.sv lst_tab_reg.sv lst_ram_sp.sv fakeram7_128x64.sv fakeram7_64x256.sv lst_dedup_buffer.sv lst_dedup_survive.sv lst_dedup.sv lst_dedup_emit_check.sv lst_dedup_fv.sv --top lst_dedup_fv
 emit_keep_all: read_slang -DSYNTHESIS lst_pkg.sv lst_tab_reg.sv lst_ram_sp.sv fakeram7_128x64.sv fakeram7_64x256.sv lst_dedup_buffer.sv lst_dedup_survive.sv lst_dedup.sv lst_dedup_emit_check.sv lst_dedup_fv.sv --top lst_dedup_fv -G DEDUP_EN=0
+# The order proof counts, for every pair of entries, the entries ahead of
+# each. At 8 candidates per buffer its induction step ran past 10 minutes,
+# so it runs at 4, with the emission invariants and three buffers as above.
+order: read_slang -DSYNTHESIS lst_pkg.sv lst_tab_reg.sv lst_ram_sp.sv fakeram7_128x64.sv fakeram7_64x256.sv lst_dedup_buffer.sv lst_dedup_survive.sv lst_dedup.sv lst_dedup_emit_check.sv lst_dedup_fv.sv --top lst_dedup_fv -G ORDER=1 -G CANDS=4
 prep -top lst_dedup_fv
 # Whether a track survives changes no word's timing, so the survivor bit is
 # cut to a free value. That keeps the candidates' fields out of the proof.

@@ -2,7 +2,9 @@
 module lst_dedup_fv
   import lst_pkg::*;
 #(
-    parameter bit DEDUP_EN = 1'b1
+    parameter bit DEDUP_EN = 1'b1,
+    parameter bit ORDER = 1'b0,  // prove the output order as well
+    parameter int unsigned CANDS = CFG_FORMAL.cand_count
 ) (
     input logic           clk,
     input lst_dedup_tab_t tab_shadow,
@@ -16,6 +18,7 @@ module lst_dedup_fv
     lst_cfg_t cfg;
     cfg = CFG_FORMAL;
     cfg.dedup_en = dedup_en;
+    cfg.cand_count = CANDS;
     return cfg;
   endfunction
 
@@ -245,6 +248,120 @@ module lst_dedup_fv
       assert (!u_dedup.o2_valid || ((em_state == EM_OUT) && (step > CW'(1)))
           || (em_state == EM_FLUSH));
       assert ((em_state != EM_HEAD) || !u_check.in_body);
+    end
+  end
+
+  // OUTPUT ORDER
+  // A settled entry's position counts the stored entries ahead of it: a
+  // smaller key (engine, seed index, item number), or the same key and an
+  // earlier arrival. Engine A fills from slot 0 up and B from the top down,
+  // so slots give the arrival order. An entry stored last cycle has not yet
+  // bumped the others, and one stored two cycles ago still waits for its
+  // own count.
+  if (ORDER) begin : g_order
+    localparam int unsigned KEY_W = 1 + CNT_W + ITEM_W;
+    localparam int unsigned IW = $clog2(N);
+
+    typedef logic [KEY_W-1:0] key_t;
+
+    logic [BUFS-1:0][N-1:0]         stored;
+    key_t [BUFS-1:0][N-1:0]         key;
+    logic [BUFS-1:0][N-1:0][IW-1:0] pos;
+    logic [BUFS-1:0][N-1:0]         fresh;  // stored last cycle
+    logic [BUFS-1:0][N-1:0]         settling;  // stored two cycles ago
+    logic [BUFS-1:0][N-1:0][CW-1:0] ahead_count;
+
+    function automatic logic ahead(input key_t key_i, input key_t key_j, input int i, input int j);
+      return (key_i < key_j) || ((key_i == key_j) && (key_j[KEY_W-1] ? (i > j) : (i < j)));
+    endfunction
+
+    always_comb begin
+      for (int b = 0; b < int'(BUFS); b++) begin
+        for (int j = 0; j < int'(N); j++) begin
+          stored[b][j] = u_dedup.valid[b][j];
+          key[b][j] = u_dedup.entry[b][j].key;
+          pos[b][j] = u_dedup.pos[b][j];
+          fresh[b][j]    = u_dedup.pc1_valid && (u_dedup.pc1_buf == PW'(b))
+              && (u_dedup.pc1_slot == IW'(j));
+          settling[b][j] = u_dedup.pc2_valid && (u_dedup.pc2_buf == PW'(b))
+              && (u_dedup.pc2_slot == IW'(j));
+        end
+      end
+      for (int b = 0; b < int'(BUFS); b++) begin
+        for (int j = 0; j < int'(N); j++) begin
+          ahead_count[b][j] = '0;
+          for (int i = 0; i < int'(N); i++) begin
+            if ((i != j) && stored[b][i] && !fresh[b][i] && ahead(key[b][i], key[b][j], i, j)) begin
+              ahead_count[b][j] = ahead_count[b][j] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // slots and engines
+        for (int b = 0; b < int'(BUFS); b++) begin
+          assert (int'(u_dedup.count_a[b]) + int'(u_dedup.count_b[b]) <= int'(N));
+          for (int j = 0; j < int'(N); j++) begin
+            assert (stored[b][j] == ((j < int'(u_dedup.count_a[b]))
+                || (j >= int'(N) - int'(u_dedup.count_b[b]))));
+            assert (!stored[b][j] || (key[b][j][KEY_W-1] == (j >= int'(u_dedup.count_a[b]))));
+          end
+        end
+
+        // the order pipeline
+        assert (!u_dedup.pc1_valid || ((u_dedup.pc1_buf == col)
+            && (buf_state[col] == BUF_COLLECT)));
+        assert (!u_dedup.pc2_valid || ((u_dedup.pc2_buf < PW'(BUFS))
+            && (buf_state[u_dedup.pc2_buf] inside {BUF_COLLECT, BUF_FULL})));
+        assert (!(u_dedup.pc1_valid && u_dedup.pc2_valid && (u_dedup.pc1_buf == u_dedup.pc2_buf))
+            || (u_dedup.pc1_slot != u_dedup.pc2_slot));
+        if (u_dedup.pc1_valid) begin
+          assert (stored[col][u_dedup.pc1_slot]);
+          for (int i = 0; i < int'(N); i++) begin
+            assert (u_dedup.pc1_seen[i] == (stored[col][i] && (IW'(i) != u_dedup.pc1_slot)));
+            assert (u_dedup.pc1_pos[i] == (u_dedup.pc1_seen[i]
+                && (key[col][i] <= key[col][u_dedup.pc1_slot])));
+          end
+        end
+        if (u_dedup.pc2_valid) begin
+          assert (stored[u_dedup.pc2_buf][u_dedup.pc2_slot]);
+        end
+
+        // positions
+        for (int b = 0; b < int'(BUFS); b++) begin
+          for (int j = 0; j < int'(N); j++) begin
+            if (stored[b][j] && (fresh[b][j] || settling[b][j])) begin
+              assert (pos[b][j] == '0);
+            end
+            if (stored[b][j] && settling[b][j]) begin
+              assert (u_dedup.pos_total == ahead_count[b][j]);
+            end
+            if (stored[b][j] && !fresh[b][j] && !settling[b][j]) begin
+              assert (CW'(pos[b][j]) == ahead_count[b][j]);
+            end
+          end
+        end
+
+        // the output step reads the entry at its position
+        if (u_dedup.o1_valid) begin
+          for (int j = 0; j < int'(N); j++) begin
+            assert (u_dedup.o1_hit[j] == (stored[em][j] && (CW'(pos[em][j]) == step - 1'b1)));
+          end
+        end
+
+        // Entries of the emitting event are placed in output order, each at a
+        // position below the event's count
+        for (int i = 0; i < int'(N); i++) begin
+          for (int j = 0; j < int'(N); j++) begin
+            assert (!((buf_state[em] == BUF_EMIT) && stored[em][i] && stored[em][j] && (i != j)
+                && ahead(key[em][i], key[em][j], i, j)) || (pos[em][i] < pos[em][j]));
+          end
+          assert (!((buf_state[em] == BUF_EMIT) && stored[em][i]) || (CW'(pos[em][i]) < held[em]));
+        end
+      end
     end
   end
 
