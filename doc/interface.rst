@@ -497,16 +497,17 @@ that is lower (see Truncation).
 Output order is engine A then engine B, each by seed index, and within a
 seed hit by item number. Candidates of one seed hit can reach the buffer in
 any order, and the buffer orders them by this key (engine, seed index, item
-number), which is unique within an event. Candidates beyond their engine's prefix are
-removed first. Two candidates share a hit when they have a hit on the same
-layer with the same id. With the duplicate threshold ``DUP_N`` (1 to 6),
-survival is decided in rank order. A candidate ranks before another when
-its chi-square is lower, or equal and it comes earlier in output order.
-Taking candidates in rank order, a candidate is discarded when an already
-kept candidate shares at least ``DUP_N`` hits with it, and kept otherwise.
-Only kept candidates discard others. The kept candidates are output in
-output order. A threshold of 0 or 7 removes nothing. In a build without
-duplicate removal nothing is removed and the output order is the same.
+number), which is unique within an event. Candidates beyond their engine's
+prefix are removed first. Two candidates share a hit when they have a hit
+on the same layer with the same id. With the duplicate threshold ``DUP_N``
+(1 to 6), survival is decided in rank order. A candidate ranks before
+another when its chi-square is lower, or equal and it comes earlier in
+output order. Taking candidates in rank order, a candidate is discarded
+when an already kept candidate shares at least ``DUP_N`` hits with it, and
+kept otherwise. Only kept candidates discard others. The kept candidates
+are output in output order. A threshold of 0 or 7 removes nothing. In a
+build without duplicate removal nothing is removed and the output order is
+the same.
 
 The header of an event leaves 4 cycles after the later of its two end
 markers, or 2 cycles after the previous trailer if that is later. The
