@@ -329,7 +329,10 @@ cycle when each road has one X hit and one Y hit, and forms up to two
 triplets per cycle (one X hit with two consecutive Y hits). Its input
 register takes a seed hit at most every other cycle, so seed hits of a
 single road reach half that road rate in one lane. It holds its store
-responses back while its 128-hit buffer is full.
+responses back while its 128-hit buffer is full. Its input register and
+encoder hold at most three seed hits. Behind the encoder it holds at most
+40 roads, each from the cycle in which the encoder sends it until its bins
+have been walked and its last triplet has left the lane.
 
 Each triplet carries
 
@@ -390,7 +393,8 @@ candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
 dropped and counted. Its mask has a bit per layer with a hit.
 
 Each projection way has its own reader on each projection layer and works
-through its triplets in the order it took them. Because one lane carries a
+through its triplets in the order it took them, and from the merge to its
+result it holds at most 40 items. Because one lane carries a
 whole seed hit and stays bound to one way for it, every triplet of a seed
 hit passes through the same way in the order given under Triplets. Results that carry a
 candidate or the end of a seed hit leave projection one per cycle,

@@ -444,26 +444,48 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
 
 LOOP_TOP = 0xFFFF
 
+# Holding limits of the specification (Triplets and Projection)
+LANE_FRONT_SEEDS = 3  # seed hits in a lane's input register and encoder
+LANE_ROADS = 40       # roads behind a lane's encoder
+WAY_ITEMS = 40        # items of a projection way from the merge to its result
+
 
 def check_loop_saturated(target, model, counters, tally, build):
-    """The loop time of an event whose triplets cannot all be projected
-    within 65,535 cycles reads 65,535. Each bank copy returns one hit per
-    cycle, so a projection layer with C copies per bank serves at most 2C
-    hits a cycle to all ways together."""
+    """The loop time of an event whose last seed hit cannot be taken within
+    65,535 cycles reads 65,535. When that seed hit is taken, each lane holds
+    the seed hits in its input register and encoder and, behind the encoder,
+    roads of at most 2 + (LANE_ROADS - 2) // R others, because roads leave a
+    lane in order and only the oldest and newest of its seed hits can have
+    some roads elsewhere. Every other seed hit has left the lanes, and of its
+    items all but those held by the ways have been projected. Each projected
+    item reads hits_read hits of every projection layer, and a layer whose
+    banks have C copies returns at most 2C hits a cycle."""
     engine = target["engine"]
     suffix = "AB"[engine]
     layers = lst_core.ENGINE_LAYERS[engine]["proj"]
     copies = max(build["copies"][layer] for layer in layers)
-    triplets = sum(r.engine_stats[engine]["triplets"] - r.engine_stats[engine]["rz_drops"]
-                   for r in model["results"] if r.processed)
-    floor = (triplets - target["allowance"]) * target["hits_read"] // (2 * copies)
-    print(f"engine {suffix}: {triplets} triplets, loop time at least {floor} cycles")
+    results = [r for r in model["results"] if r.processed]
+    stats = [r.engine_stats[engine] for r in results]
+    seeds = sum(st["seeds"] - st["noroad"] for st in stats)
+    roads = sum(st["roads"] for st in stats)
+    items = sum(st["triplets"] - st["rz_drops"] for st in stats)
+    per_seed = target["roads"] * target["triplets_per_road"]
+    tally.check(len(results) == 1 and roads == seeds * target["roads"]
+                and items == seeds * per_seed,
+                f"engine {suffix}: {seeds} seed hits with {roads} roads and {items} items, "
+                f"not {target['roads']} roads and {per_seed} items each")
+    held = LANE_FRONT_SEEDS + 2 + (LANE_ROADS - 2) // target["roads"]
+    left = max(seeds - build["lanes"] * held, 0)
+    projected = left * per_seed - build["ways"] * WAY_ITEMS
+    floor = max(projected, 0) * target["hits_read"] // (2 * copies)
+    print(f"engine {suffix}: {items} items, at least {left} seed hits out of the lanes "
+          f"and {projected} items projected at the last seed hit, "
+          f"loop time at least {floor} cycles")
     tally.check(floor > LOOP_TOP, f"engine {suffix}: the case cannot fill the loop time")
     if counters is None:
         return
     loop = counters.get(f"EV_LOOP_{suffix}")
     total = counters.get(f"TOT_LOOP_{suffix}")
     tally.check(loop == LOOP_TOP, f"EV_LOOP_{suffix} {loop}, expected {LOOP_TOP}")
-    tally.check(total is not None and total >= LOOP_TOP,
-                f"TOT_LOOP_{suffix} {total}, expected at least {LOOP_TOP}")
+    tally.check(total == LOOP_TOP, f"TOT_LOOP_{suffix} {total}, expected {LOOP_TOP}")
 

@@ -247,17 +247,18 @@ def case_commit_protect(case, rng):
 
 def case_loop_saturate(case, rng):
     """One event whose engine A loop outlasts the 16-bit loop time. Every
-    seed hit fires one road of x_hits by y_hits triplets, and every triplet
-    predicts the same bin on each projection layer, whose range covers all of
-    that layer's hits and none inside the windows. The minimum hit count
-    drops every candidate, so nothing fills the candidate buffer."""
+    seed hit fires the same roads, each of x_hits by y_hits triplets, and
+    every triplet predicts the same bin on each projection layer, whose range
+    covers all of that layer's hits and none inside the windows. The minimum
+    hit count drops every candidate, so nothing fills the candidate buffer."""
     tables = lst_cases.flat_tables()
     eng = tables["eng"][0]
     eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
                     {"ratio": 0, "offset": 0, "reverse": 0}]
     x_bin, y_bin = 10, 20
-    eng["map"][0] = {"first_x": x_bin, "mask_x": 1, "first_y": y_bin, "mask_y": 1,
-                     "neg": 0, "pos": 1}
+    for entry in range(case.get("roads", 1)):
+        eng["map"][entry] = {"first_x": x_bin, "mask_x": 1, "first_y": y_bin, "mask_y": 1,
+                             "neg": 0, "pos": 1}
     eng["min_hits"] = 4
     eng["rz_drx"] = eng["rz_dry"] = 0
     eng["rz_tol"] = 0

@@ -689,6 +689,32 @@ class Builds(unittest.TestCase):
             self.assertEqual(lst_model.parse_build(name)["name"], name)
 
 
+class LoopSaturate(unittest.TestCase):
+    def floor_checks(self, case, build):
+        target = case["targets"]["loop_saturated"]
+        model = lst_model.run_model(lst_cases.build_case(case), build)
+        tally = lst_check.Tally()
+        with contextlib.redirect_stdout(io.StringIO()):
+            lst_check.check_loop_saturated(target, model, None, tally, build)
+        return tally
+
+    def test_case_fills_the_loop_time_on_every_build(self):
+        with open(os.path.join(CASES, "loop_saturate.json")) as f:
+            case = json.load(f)
+        for name, build in lst_core.BUILDS.items():
+            tally = self.floor_checks(case, build)
+            self.assertEqual((tally.passed, tally.failed), (2, 0), name)
+
+    def test_one_road_per_seed_hit_cannot(self):
+        # Single-road seed hits leave room for about 30 of them in every lane
+        with open(os.path.join(CASES, "loop_saturate.json")) as f:
+            case = json.load(f)
+        case.update({"roads": 1, "x_hits": 6, "y_hits": 6})
+        case["targets"]["loop_saturated"].update({"roads": 1, "triplets_per_road": 36})
+        tally = self.floor_checks(case, lst_core.BUILD_MINIMAL)
+        self.assertEqual((tally.passed, tally.failed), (1, 1))
+
+
 class SeedDuplicates(unittest.TestCase):
     def setUp(self):
         with open(os.path.join(CASES, "seed_duplicates.json")) as f:
