@@ -706,7 +706,8 @@ class LoopSaturate(unittest.TestCase):
             self.assertEqual((tally.passed, tally.failed), (2, 0), name)
 
     def test_one_road_per_seed_hit_cannot(self):
-        # Single-road seed hits leave room for about 30 of them in every lane
+        # With one road each, the limits let a lane hold 43 seed hits, so
+        # the four lanes may hold the whole event
         with open(os.path.join(CASES, "loop_saturate.json")) as f:
             case = json.load(f)
         case.update({"roads": 1, "x_hits": 6, "y_hits": 6})
