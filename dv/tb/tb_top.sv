@@ -464,6 +464,7 @@ module tb_top #(
     run_over = 1'b1;
     sb.finish();
     sb.write_observed({dir, "/observed.txt"});
+    sb.note(write_arrivals({dir, "/arrivals.txt"}), $sformatf("cannot write %s/arrivals.txt", dir));
     sb.note(bfm_errors() == 0, $sformatf("%0d protocol or link errors", bfm_errors()));
     sb.note(model_build() != "", "the model has no build for this configuration");
 
@@ -532,8 +533,9 @@ module tb_top #(
     wait (block_ready);
     if (reset_at >= 0) reset_under_traffic(reset_at, int'(arg_int("reset_cycles", 4)));
 
-    // Full run
+    // Full run, with the arrivals of the reset probe left out
     @(posedge clk);
+    arrivals.delete();
     run_setup_ops();
     start_stream();
     fork

@@ -513,4 +513,41 @@ package tb_top_pkg;
   endclass
   // verilator lint_on DECLFILENAME
 
+  // CANDIDATE BUFFER ARRIVALS
+  // Items that reach duplicate removal, in arrival order, for the model's
+  // check of a full candidate buffer
+  typedef struct {
+    byte         kind;    // "S" start, "C" candidate, "E" end
+    bit          engine;
+    int unsigned tag;     // start only
+    int unsigned seed;    // seed index of a candidate, prefix of an end
+    bit          cut;     // end only
+    bit          item_trunc;
+  } arrival_t;
+
+  arrival_t arrivals[$];
+
+  function automatic bit write_arrivals(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) return 1'b0;
+    foreach (arrivals[i]) begin
+      case (arrivals[i].kind)
+        "S": $fdisplay(fd, "S %0d %0d", arrivals[i].engine, arrivals[i].tag);
+        "C": $fdisplay(fd, "C %0d %0d", arrivals[i].engine, arrivals[i].seed);
+        default:
+        $fdisplay(
+            fd,
+            "E %0d %0d %0d %0d",
+            arrivals[i].engine,
+            arrivals[i].seed,
+            arrivals[i].cut,
+            arrivals[i].item_trunc
+        );
+      endcase
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
 endpackage
