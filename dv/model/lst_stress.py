@@ -567,9 +567,9 @@ def case_stress(case, rng):
 
 
 def grid_hits(case, rng, n, fault):
-    """A full event (128 candidates of engine A from one seed hit), a light
-    one (four roads on each engine) or an empty one, as the case's mix
-    draws them."""
+    """A full event (128 candidates of engine A from one seed hit), an
+    overfull one (both engines, several seed hits), a light one (four roads
+    on each engine) or an empty one, as the case's mix draws them."""
     mix = case["mix"]
     kinds = sorted(mix)
     p = np.array([mix[kind] for kind in kinds], dtype=float)
@@ -578,6 +578,13 @@ def grid_hits(case, rng, n, fault):
         layers = lst_cases.full_event(200 + n % 100, n % 50)
     elif kind == "light":
         layers = lst_cases.light_event(20 + 8 * (n % 10), n % 50)
+    elif kind == "overfull":
+        # 128 candidates per seed hit of A and 32 per seed hit of B, whose
+        # sparse grid fires one road in four
+        sparse = [(16 * i, i) for i in range(8)]
+        seeds_a = [(200 + 3 * s, s) for s in range(inclusive(rng, (0, 2)))]
+        seeds_b = [(300 + 5 * s, s) for s in range(inclusive(rng, (2, 5)))]
+        layers = [lst_cases.GRID, lst_cases.GRID, seeds_a, sparse, sparse, seeds_b]
     else:
         layers = [[] for _ in range(LAYERS)]
     return [[(phi, z, -1) for phi, z in hits] for hits in layers], None
