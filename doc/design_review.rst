@@ -140,10 +140,11 @@ only, is named too.
        hit), egress (overflow into a stalled sink, header and trailer
        reservation), top/all_roads (candidate buffer full) and
        top/egress_full (output buffer full and an event dropped whole), both
-       against the model using the trailers.
-     - Passing in ``make test``. The model takes a full event's prefix
-       from its trailer, and nothing checks that it is not lower than
-       needed (model/full-prefix).
+       against the model using the trailers, and top/stress_overfull and
+       top_minimal/stress_overfull (both engines fill the buffer), whose
+       trailer prefixes are checked against the candidates' arrivals at
+       duplicate removal.
+     - Passing in ``make test``.
    * - R9. A whole engine at 256 bins and 64 roads is 65,000 to 110,000 cells,
        too large for one layout run. Four independent muxes per road make the
        coincidence about 65,000 cells alone.

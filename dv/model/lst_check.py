@@ -165,6 +165,130 @@ def expected_words(result, trailer, tally, backpressure):
                         tracks_written=t["tracks"] if t["out_full"] else None)
 
 
+def read_arrivals(path):
+    """Events in the order they reached duplicate removal, each with its
+    tag, its candidates as (engine, seed index) in arrival order and each
+    engine's end marker as (prefix, cut, item truncation). An engine's n-th
+    start belongs to the n-th event."""
+    events = []
+    started = [0, 0]
+    with open(path) as f:
+        for line in f:
+            fields = line.split()
+            if not fields:
+                continue
+            kind, engine, values = fields[0], int(fields[1]), [int(v) for v in fields[2:]]
+            if kind != "S" and started[engine] == 0:
+                raise ValueError(f"{path}: '{line.strip()}' before the engine's first start")
+            if kind == "S":
+                if started[engine] == len(events):
+                    events.append({"tag": values[0], "tags": [None, None], "cands": [],
+                                   "end": [None, None]})
+                events[started[engine]]["tags"][engine] = values[0]
+                started[engine] += 1
+            elif kind == "C":
+                events[started[engine] - 1]["cands"].append((engine, values[0]))
+            else:
+                events[started[engine] - 1]["end"][engine] = tuple(values)
+    return events
+
+
+def pair_arrivals(results, events):
+    """Arrival record of each result, by tag in output order, None where
+    none lines up."""
+    paired = {}
+    index = 0
+    for result in results:
+        if index < len(events) and events[index]["tag"] == result.event.tag:
+            paired[id(result)] = events[index]
+            index += 1
+    return paired
+
+
+def forced_prefixes(record):
+    """Each engine's prefix as the buffer leaves it: the end marker's
+    prefix, lowered to the seed index of every candidate that arrived after
+    the buffer held CANDIDATES_MAX."""
+    forced = [record["end"][engine][0] for engine in (0, 1)]
+    for engine, seed in record["cands"][lst_core.CANDIDATES_MAX:]:
+        forced[engine] = min(forced[engine], seed)
+    return forced
+
+
+def check_full_buffers(results, compared, path, tally):
+    """A full candidate buffer lowers an engine's prefix to the seed index
+    of a candidate that found it full, and to nothing lower. Both engines
+    share the buffer, so the room left for the kept seed hits and for the
+    first removed one is what the other entries left. The kept seed hits'
+    candidates and those of the first removed seed hit must not fit in it,
+    and the trailer's prefix must be the one that the arrivals force."""
+    full = [(result, words) for result, words in compared
+            if result.cand_full or lst_core.decode_trailer(words[-1])["cand_full"]]
+    if not full:
+        return
+    if not tally.check(os.path.exists(path), f"no {path}"):
+        return
+    try:
+        events = read_arrivals(path)
+    except (ValueError, IndexError) as error:
+        tally.check(False, f"arrival record unreadable: {error}")
+        return
+    paired = pair_arrivals(results, events)
+    cap = lst_core.CANDIDATES_MAX
+    checked = 0
+    lowered = 0
+    for result, words in full:
+        tag = result.event.tag
+        t = lst_core.decode_trailer(words[-1])
+        record = paired.get(id(result))
+        if not tally.check(record is not None and None not in record["end"]
+                           and record["tags"] == [tag, tag],
+                           f"event {tag}: no complete arrival record at duplicate removal"):
+            continue
+        arrived = record["cands"]
+        tally.check(len(arrived) > cap and t["cand_full"] and t["entered"] == cap,
+                    f"event {tag}: {len(arrived)} candidates arrived, trailer flag "
+                    f"{t['cand_full']} with {t['entered']} entered")
+
+        # Without a cut or an item truncation every candidate of the model
+        # arrives, and each engine ends with its whole seed count
+        ends = record["end"]
+        if not t["cut"] and not any(end[2] for end in ends):
+            model = sorted((engine, c["seed"]) for engine in (0, 1)
+                           for c in result.candidates[engine])
+            tally.check(sorted(arrived) == model,
+                        f"event {tag}: arrivals at duplicate removal differ from the "
+                        f"model's {len(model)} candidates")
+            tally.check([end[0] for end in ends] == list(result.full_prefixes),
+                        f"event {tag}: end markers give prefixes {[end[0] for end in ends]}, "
+                        f"expected {list(result.full_prefixes)}")
+
+        prefixes = t["prefixes"]
+        forced = forced_prefixes(record)
+        for engine in (0, 1):
+            tally.check(prefixes[engine] == forced[engine],
+                        f"event {tag}: engine {'AB'[engine]} prefix {prefixes[engine]}, "
+                        f"the arrivals force {forced[engine]}")
+            if prefixes[engine] >= ends[engine][0]:
+                continue
+            lowered += 1
+
+            # Room rule: entries outside the kept and first removed seed
+            # hits take room from both ends of the buffer
+            first = (engine, prefixes[engine])
+            kept = sum(1 for e, seed in arrived if seed < prefixes[e])
+            first_count = sum(1 for c in arrived if c == first)
+            other = sum(1 for e, seed in arrived[:cap]
+                        if seed >= prefixes[e] and (e, seed) != first)
+            tally.check(kept + first_count > cap - other,
+                        f"event {tag}: engine {'AB'[engine]} prefix {prefixes[engine]}, but "
+                        f"{kept} kept and {first_count} first removed candidates fit in the "
+                        f"{cap - other} entries left")
+        checked += 1
+    print(f"candidate buffer full: {checked} of {len(full)} events checked against their "
+          f"arrivals at duplicate removal, {lowered} prefixes lowered by it")
+
+
 def decode_track(words):
     w0, w1, w2 = words
     par = [lst_core.signed(w0, 18), lst_core.signed(w1 >> 43, 18),
@@ -262,6 +386,7 @@ def check(case_path, outdir, build, sink=None):
                                  tracks_written=t["tracks"] if t["out_full"] else None)
             unpredicted_match += shown == words
     tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
+    check_full_buffers(results, compared, os.path.join(outdir, "arrivals.txt"), tally)
     dropped = len(dropped_results)
     if backpressure:
         print(f"events dropped whole: {dropped}")

@@ -768,6 +768,23 @@ class CheckMode(unittest.TestCase):
         with open(os.path.join(out, "counters.txt"), "w") as f:
             for name, value in counters.items():
                 f.write(f"{name} {value:x}\n")
+        self.write_arrivals(out, words, model)
+
+    def write_arrivals(self, out, words, model):
+        """Arrivals at duplicate removal that give each event its trailer's
+        prefixes: the kept seed hits first, then the later ones, then those
+        at the prefixes, which a full buffer leaves out."""
+        trailers = [word for word in words if word >> 61 == 7]
+        with open(os.path.join(out, "arrivals.txt"), "w") as f:
+            for result, trailer in zip(model["results"], trailers):
+                t = lst_core.decode_trailer(trailer)
+                prefixes = t["prefixes"]
+                cands = [(e, c["seed"]) for e in (0, 1) for c in result.candidates[e]]
+                cands.sort(key=lambda c: (c[1] >= prefixes[c[0]], c[1] == prefixes[c[0]]))
+                f.write(f"S 0 {result.event.tag}\nS 1 {result.event.tag}\n")
+                f.writelines(f"C {e} {seed}\n" for e, seed in cands)
+                ends = prefixes if t["cut"] else result.full_prefixes
+                f.writelines(f"E {e} {ends[e]} {t['cut']} 0\n" for e in (0, 1))
 
     def run_check(self, name, out):
         stdout = io.StringIO()
@@ -875,6 +892,21 @@ class CheckMode(unittest.TestCase):
         code, text = self.run_check("all_roads", out)
         self.assertEqual(code, 1)
         self.assertIn("counter EV_PREFIX", text)
+
+    def test_full_buffer_prefix_below_arrivals(self):
+        out, model = self.gen("all_roads")
+        second = model["results"][1]
+        words = self.full_buffer_words(model, second, (0, 0))
+        self.write_observed(out, words, model, {"EV_PREFIX": 0, "EV_TRACKS": 0})
+        # seed hit 0 arrived first and entered whole, so only seed hit 1 was
+        # left out and the prefix of 0 is lower than the buffer forced
+        with open(os.path.join(out, "arrivals.txt"), "w") as f:
+            f.write("S 0 1\nS 1 1\n" + "C 0 0\n" * 128 + "E 0 1 0 0\nE 1 0 0 0\n")
+            f.write("S 0 2\nS 1 2\n" + "C 0 0\n" * 128 + "C 0 1\n" * 128)
+            f.write("E 0 2 0 0\nE 1 0 0 0\n")
+        code, text = self.run_check("all_roads", out)
+        self.assertEqual(code, 1)
+        self.assertIn("engine A prefix 0, the arrivals force 1", text)
 
     def test_full_buffer_prefix_above_in_order(self):
         out, model = self.gen("layer_129")
