@@ -1596,7 +1596,9 @@ module tb_evseq;
       finish_test();
     end
     if ($test$plusargs("reorder")) begin
-      test_random(14, 400, 1);
+      int seed;
+      if (!$value$plusargs("reorder_seed=%d", seed)) seed = 14;
+      test_random(seed, 400, 1);
       finish_test();
     end
 
