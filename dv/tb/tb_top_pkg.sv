@@ -517,11 +517,11 @@ package tb_top_pkg;
   // Items that reach duplicate removal, in arrival order, for the model's
   // check of a full candidate buffer
   typedef struct {
-    byte         kind;    // "S" start, "C" candidate, "E" end
+    byte         kind;        // "S" start, "C" candidate, "E" end
     bit          engine;
-    int unsigned tag;     // start only
-    int unsigned seed;    // seed index of a candidate, prefix of an end
-    bit          cut;     // end only
+    int unsigned tag;         // start only
+    int unsigned seed;        // seed index of a candidate, prefix of an end
+    bit          cut;         // end only
     bit          item_trunc;
   } arrival_t;
 
