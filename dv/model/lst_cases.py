@@ -915,6 +915,18 @@ def case_dense_lanes(case, rng):
 
 # DUPLICATES WITHIN ONE SEED HIT
 
+def fixed_window_engine(eng, roads):
+    """Windows at bin 0, the given positive roads as (first_x, mask_x,
+    first_y, mask_y), curvature and phi0 from the X and Y phi, z0 and
+    tan-lambda from their z."""
+    eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
+                    {"ratio": 0, "offset": 0, "reverse": 0}]
+    for e, (first_x, mask_x, first_y, mask_y) in enumerate(roads):
+        eng["map"][e] = {"first_x": first_x, "mask_x": mask_x, "first_y": first_y,
+                         "mask_y": mask_y, "neg": 0, "pos": 1}
+    eng["seed_coef"] = [[0, 4096, 0], [0, 0, 4096], [0, 4096, 0], [0, 0, 4096]]
+
+
 def seed_duplicate_tables(case):
     """Engine A with windows at bin 0 and four roads whose X and Y bins
     overlap, so that one seed hit forms the same X and Y pair on more than
@@ -923,12 +935,7 @@ def seed_duplicate_tables(case):
     zX^2 + zY^2. The R-z filter passes a triplet only where zX = zY."""
     tables = flat_tables()
     eng = tables["eng"][0]
-    eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
-                    {"ratio": 0, "offset": 0, "reverse": 0}]
-    for e, (first_x, mask_x, first_y, mask_y) in enumerate(case["roads"]):
-        eng["map"][e] = {"first_x": first_x, "mask_x": mask_x, "first_y": first_y,
-                         "mask_y": mask_y, "neg": 0, "pos": 1}
-    eng["seed_coef"] = [[0, 4096, 0], [0, 0, 4096], [0, 4096, 0], [0, 0, 4096]]
+    fixed_window_engine(eng, case["roads"])
     for proj in eng["proj"]:
         proj.update({"off_phi": 50, "win_phi": 0, "win_z": 2047, "range": 0})
     eng["rz_drx"], eng["rz_dry"], eng["rz_tol"] = 1, 1, 0
@@ -936,37 +943,157 @@ def seed_duplicate_tables(case):
         tables["fit"][layer]["w_z"] = 1
     tables["chi_cut"] = 0xFFFF
     tables["dup_n"] = case["dup_n"][0]
+    if "spread" in case:
+        spread_tables(tables, case["spread"])
     return tables
+
+
+def spread_tables(tables, spread):
+    """Engine B with windows at bin 0 and its own roads, so that its one seed
+    hit has many items whose projected hits and chi-square are all alike
+    but for layer 1. Projection table 0 puts the layer 1 prediction at the
+    X hit's bin plus an offset, and the other two read the one hit in bin
+    50 of layers 2 and 3. The chi-square is the sum of the squared z of the
+    layer 1 and layer 2 hits, which are all 0, so every item ties."""
+    eng = tables["eng"][1]
+    fixed_window_engine(eng, spread["roads"])
+    eng["proj"][0].update({"c_curv": 4096, "off_phi": spread["offset"], "win_phi": 0,
+                           "win_z": 2047, "range": 0})
+    for proj in eng["proj"][1:]:
+        proj.update({"off_phi": 50, "win_phi": 0, "win_z": 2047, "range": 0})
+
+
+def spread_layers(spread):
+    """Hits of the spread event. An X hit in one of the slow bins has its
+    layer 1 prediction on a bin of `dense` hits, which projection reads
+    whole, and any other X hit on a bin of one hit."""
+    x_hits = [tuple(h) for h in spread["x_hits"]]
+    first = []
+    for bin_ in sorted({phi for phi, _ in x_hits}):
+        count = spread["dense"] if bin_ in spread["slow"] else 1
+        first += [(bin_ + spread["offset"], 0)] * count
+    return [first, [(50, 0)], [(50, 0)], x_hits, [tuple(h) for h in spread["y_hits"]],
+            [tuple(spread["seed"])]]
 
 
 def case_seed_duplicates(case, rng):
     """Candidates of one seed hit share the seed hit and the three projected
     hits, and an X or a Y hit where roads overlap. Several have the same
-    chi-square, so that duplicate removal keeps the one that arrives first
-    within its seed hit: roads ascending, then X hits by bin and newest
-    first, then Y hits. Each duplicate threshold gets one event with a
-    single seed hit and one with several, which the dispatcher deals to
-    different lanes and ways."""
+    chi-square, so that duplicate removal keeps the one earliest in item
+    order within its seed hit: roads ascending, then X hits by bin and
+    newest first, then Y hits. Each duplicate threshold gets one event with
+    a single seed hit and one with several, which the dispatcher deals to
+    different lanes and ways. With spread, each threshold also gets an
+    event whose one engine B seed hit has many tied items, dealt over the
+    ways, whose lower numbers read more hits in projection and so tend to
+    leave it later."""
     tables = seed_duplicate_tables(case)
     x_hits = [tuple(h) for h in case["x_hits"]]
     y_hits = [tuple(h) for h in case["y_hits"]]
     projected = [(50, 0)]
     spacing = case.get("spacing", 4000)
+    events = []
+    for seeds in ([case["seeds"][0]], case["seeds"]):
+        events.append([x_hits, y_hits, [tuple(s) for s in seeds], projected, projected,
+                       projected])
+    if "spread" in case:
+        events.append(spread_layers(case["spread"]))
     ops = lst_gen.program_ops(tables, None)
     words = []
     tag = 1
     for n, dup_n in enumerate(case["dup_n"]):
-        start = 2 * n * spacing
+        start = len(events) * n * spacing
         if n:
             ops.append({"op": "W", "addr": lst_regs.DUP_N, "data": dup_n, "cycle": start - 400})
             ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": start - 200})
-        for seeds in ([case["seeds"][0]], case["seeds"]):
-            layers = [x_hits, y_hits, [tuple(s) for s in seeds], projected, projected,
-                      projected]
+        for layers in events:
             words += layer_event(tag, layers, start)
             tag += 1
             start += spacing
     return stimulus(tables, ops, words)
+
+
+# ITEMS OF ONE SEED HIT OVER THE WAYS
+
+def seed_window_tables(offset):
+    """Engine A with windows based at the seed bin plus an offset, phi0
+    equal to the seed hit's phi, and projection table 0 reading layer 4 at
+    the seed bin. The other two tables read bin 400 of layers 5 and 6,
+    which stay empty, so they read no store."""
+    tables = flat_tables()
+    eng = tables["eng"][0]
+    eng["align"] = [{"ratio": 16384, "offset": offset, "reverse": 0},
+                    {"ratio": 16384, "offset": offset, "reverse": 0}]
+    eng["seed_coef"] = [[0, 0, 0], [4096, 0, 0], [0, 0, 0], [0, 0, 0]]
+    eng["proj"][0].update({"c_phi0": 4096, "win_phi": 0, "win_z": 2047, "range": 0})
+    for proj in eng["proj"][1:]:
+        proj.update({"off_phi": 400})
+    return tables
+
+
+def case_way_cut(case, rng):
+    """A cut while the items of one seed hit are spread over the ways. Engine
+    A's one road pairs the X and Y hits of the seed bin. Light seed hits
+    come first, each with one item that reads one hit of layer 4, and the
+    last seed hit pairs `heavy` X and Y hits, so its items are dealt to
+    every way, and each reads the `dense` hits of its layer 4 bin. The
+    header two tags on arrives `cut_after` cycles after the first event is
+    filled, long before those reads can be done."""
+    tables = seed_window_tables(0)
+    tables["eng"][0]["map"][0] = {"first_x": 0, "mask_x": 1, "first_y": 0, "mask_y": 1,
+                                  "neg": 0, "pos": 1}
+    light = [(b, 0) for b in case["light"]]
+    heavy = case["heavy_bin"]
+    heavy_x, heavy_y = case["heavy"]
+    x_hits = light + [(heavy, int(z)) for z in rng.integers(-20, 21, heavy_x)]
+    y_hits = light + [(heavy, int(z)) for z in rng.integers(-20, 21, heavy_y)]
+    projected = light + [(heavy, int(z)) for z in rng.integers(-20, 21, case["dense"])]
+    first = [x_hits, y_hits, light + [(heavy, 0)], projected, [], []]
+    words = layer_event(1, first, 0)
+    fill = end_of(words)
+    small = [light[:1], light[:1], light[:1], light[:1], [], []]
+    words += layer_event(2, small, fill + 20)
+    words += layer_event(3, small, fill + case["cut_after"])
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
+# ITEM LIMIT
+
+def case_item_limit(case, rng):
+    """Seed hits at the item limit and past it. Engine A's windows start at
+    the seed bin less 200, and entry e covers positions e to e+3 on both
+    layers for both charges. A seed hit in bin 200 sees bins 0 to 127: in
+    the first event bin 0 holds `boundary` X and Y hits, which only road 0
+    covers, and in the second every fourth bin holds one X and one Y hit,
+    so all 128 roads fire, but for the crowded bin, which seven roads cover
+    and which holds `crowded` X and Y hits. Either way the seed hit names
+    fewer than 128 hits. Light seed hits in bin 330 sit around it with four
+    items each. The heavy seed hits project onto an empty bin and fail the
+    minimum of 4 hits, so the candidate buffer never fills, and the light
+    ones find a layer 4 hit."""
+    tables = seed_window_tables(-200)
+    eng = tables["eng"][0]
+    for e in range(64):
+        eng["map"][e] = {"first_x": e, "mask_x": 0xF, "first_y": e, "mask_y": 0xF,
+                         "neg": 1, "pos": 1}
+    eng["min_hits"] = 4
+    tables["dup_n"] = 0
+    light = (330, 0)
+    seeds = [light, (200, 0), light]
+    spacing = case.get("spacing", 10000)
+    def bins_of(counts):
+        bins = [bin_ for bin_, count in counts for _ in range(count)]
+        return [(bin_, int(z)) for bin_, z in zip(bins, rng.integers(-20, 21, len(bins)))]
+
+    crowded_bin = case["crowded_bin"]
+    events = [[bins_of([(0, count)]) for count in case["boundary"]]]
+    events.append([bins_of([(4 * i, count if 4 * i == crowded_bin else 1) for i in range(32)])
+                   for count in case["crowded"]])
+    words = []
+    for n, (x_hits, y_hits) in enumerate(events):
+        layers = [[(140, 0)] + x_hits, [(140, 0)] + y_hits, seeds, [light], [], []]
+        words += layer_event(1 + n, layers, n * spacing)
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
 # COMMIT AGAINST A FIRST HEADER
@@ -1315,8 +1442,168 @@ KINDS = {
     "header_race": case_header_race,
     "counter_clear": case_counter_clear,
     "seed_duplicates": case_seed_duplicates,
+    "way_cut": case_way_cut,
+    "item_limit": case_item_limit,
     "malformed": case_malformed,
 }
+
+
+# WHAT A CASE SHOWS
+# Each directed case of the item number states what it is built to show,
+# as (holds, text) pairs from the model and, in a run, from the observed
+# trailers (a dict of decoded trailers by tag).
+
+def projection_reads(event, tables, candidate, bins=512):
+    """Hits that projection reads for a candidate, per projection layer."""
+    layers = lst_core.ENGINE_LAYERS[candidate["engine"]]
+    eng = tables["eng"][candidate["engine"]]
+    reads = []
+    for k, layer in enumerate(layers["proj"]):
+        coef = eng["proj"][k]
+        phi_pred, _ = lst_core.predict(coef, candidate["par"])
+        ing = tables["ing"][layer]
+        pb = (phi_pred - ing["phi_low"]) >> ing["shift"]
+        low, high = max(pb - coef["range"], 0), min(pb + coef["range"], bins - 1)
+        reads.append(sum(1 for hit in event.hits[layer] if low <= hit[2] <= high))
+    return reads
+
+
+def facts_seed_duplicates(case, model, build, trailers):
+    """Every spread event has one engine B seed hit whose items tie on
+    chi-square, are more than the ways, and read more hits in projection
+    at their lower numbers, so ranking them in read order instead of item
+    order changes the output."""
+    if "spread" not in case:
+        return []
+    facts = []
+    changes = []
+    for result in model["results"]:
+        items = result.candidates[1]
+        if not items:
+            continue
+        reads = [sum(projection_reads(result.event, result.tables, c)) for c in items]
+        tag = result.event.tag
+        facts.append((len({c["seed"] for c in items}) == 1
+                      and len({c["chi2"] for c in items}) == 1
+                      and len(items) >= 2 * build["ways"],
+                      f"event {tag}: engine B seed hit 0 has {len(items)} items of chi-square "
+                      f"{items[0]['chi2']} for {ways_text(build)}"))
+        slow = [c["item"] for c, r in zip(items, reads) if r == max(reads)]
+        fast = [c["item"] for c, r in zip(items, reads) if r < max(reads)]
+        facts.append((bool(fast) and min(slow) < min(fast) < max(slow),
+                      f"event {tag}: items {format_items(slow)} read {max(reads)} hits in "
+                      f"projection, items {format_items(fast)} read {min(reads)}"))
+
+        # the same items with the ones that read fewer hits numbered first
+        order = sorted(range(len(items)), key=lambda n: (reads[n], items[n]["item"]))
+        renumbered = [dict(items[n], item=k) for k, n in enumerate(order)]
+        other = lst_core.select_tracks((result.candidates[0], renumbered), result.prefixes,
+                                       result.tables["dup_n"], build)
+
+        def keys(tracks):
+            return [(t["engine"], t["seed"], t["road"], tuple(t["ids"])) for t in tracks]
+
+        # Without duplicate removal only the output order can change
+        removes = build["dedup"] and result.tables["dup_n"] not in (0, 7)
+        if removes:
+            differs = set(keys(other)) != set(keys(result.tracks))
+            what = "set of kept tracks"
+        else:
+            differs = keys(other) != keys(result.tracks)
+            what = "output order"
+        changes.append(differs)
+        facts.append((True, f"event {tag}, duplicate threshold {result.tables['dup_n']}: "
+                            f"ranking the items in read order "
+                            f"{'changes' if differs else 'does not change'} the {what} "
+                            f"({len(result.tracks)} tracks)"))
+    facts.append((any(changes), "read order changes the output of at least one spread event"))
+    return facts
+
+
+def ways_text(build):
+    return f"{build['ways']} way" + ("s" if build["ways"] > 1 else "")
+
+
+def trailer_text(trailer):
+    if trailer is None:
+        return "missing"
+    return (f"prefixes {trailer['prefixes'][0]} and {trailer['prefixes'][1]}, cut "
+            f"{trailer['cut']}, item truncation {trailer['item_trunc']}")
+
+
+def format_items(numbers):
+    """Item numbers as ranges: 0-5, 12-17."""
+    runs = []
+    for n in sorted(numbers):
+        if runs and n == runs[-1][1] + 1:
+            runs[-1][1] = n
+        else:
+            runs.append([n, n])
+    return ", ".join(f"{a}-{b}" if b > a else f"{a}" for a, b in runs)
+
+
+def facts_way_cut(case, model, build, trailers):
+    """The heavy seed hit's items outnumber the ways, and their layer 4 reads
+    alone outlast the time from the fill to the cutting header, so the cut
+    falls while they are in projection. In a run the trailer must show the
+    prefix ending at the heavy seed hit, every light one complete."""
+    result = model["results"][0]
+    heavy = len(case["light"])
+    items = [c for c in result.candidates[0] if c["seed"] == heavy]
+    copies = build["copies"][lst_core.ENGINE_LAYERS[0]["proj"][0]]
+    reads = sum(projection_reads(result.event, result.tables, c)[0] for c in items)
+    bound = reads // copies
+    window = result.event.cut_cycle - result.event.fill_cycle
+    facts = [
+        (len(items) >= 4 * build["ways"],
+         f"event 1: seed hit {heavy} has {len(items)} items for {ways_text(build)}"),
+        (result.cut_uncertain and bound > 2 * window,
+         f"event 1: its layer 4 reads take at least {bound} cycles ({reads} hits on "
+         f"{copies} copies), and the cutting header arrives {window} cycles after the fill"),
+    ]
+    if trailers is not None:
+        trailer = trailers.get(result.event.tag)
+        facts.append((trailer is not None and trailer["cut"] == 1
+                      and trailer["prefixes"][0] == heavy,
+                      f"event 1: trailer {trailer_text(trailer)}, expected a cut with "
+                      f"engine A prefix {heavy}"))
+    return facts
+
+
+def facts_item_limit(case, model, build, trailers):
+    """The first event's heavy seed hit passes exactly the limit and the
+    second's passes more, which ends engine A's prefix there."""
+    facts = []
+    for n, result in enumerate(model["results"]):
+        stats = result.engine_stats[0]
+        seed = int(np.argmax(stats["items"]))
+        count = stats["items"][seed]
+        over = count > lst_core.ITEM_LIMIT
+        expected = (count == lst_core.ITEM_LIMIT, count > lst_core.ITEM_LIMIT)[n]
+        facts.append((expected and result.item_trunc == over
+                      and result.prefixes[0] == (seed if over else stats["seeds"]),
+                      f"event {result.event.tag}: engine A seed hit {seed} passes {count} items "
+                      f"against the limit of {lst_core.ITEM_LIMIT}, prefix "
+                      f"{result.prefixes[0]} of {stats['seeds']}, item truncation "
+                      f"{int(result.item_trunc)}"))
+        if trailers is not None:
+            trailer = trailers.get(result.event.tag)
+            facts.append((trailer is not None and trailer["item_trunc"] == int(over)
+                          and trailer["prefixes"][0] == result.prefixes[0],
+                          f"event {result.event.tag}: trailer {trailer_text(trailer)}"))
+    return facts
+
+
+FACTS = {
+    "seed_duplicates": facts_seed_duplicates,
+    "way_cut": facts_way_cut,
+    "item_limit": facts_item_limit,
+}
+
+
+def case_facts(case, model, build, trailers=None):
+    kind = FACTS.get(case["kind"])
+    return kind(case, model, build, trailers) if kind else []
 
 
 def build_case(case, case_dir=None):

@@ -160,9 +160,13 @@ def expected_words(result, trailer, tally, backpressure):
                     f"event {tag}: candidate buffer full with {entered} entered")
     tally.check(within <= entered <= lst_core.CANDIDATES_MAX,
                 f"event {tag}: {entered} entered, {within} inside the prefixes")
+
+    # A cut can come before the lane reaches the item limit
+    item_trunc = bool(t["item_trunc"]) if cut and result.item_trunc else result.item_trunc
     return result.words(prefixes=prefixes, cut=cut, cand_full=cand_full, entered=entered,
                         out_full=bool(t["out_full"]),
-                        tracks_written=t["tracks"] if t["out_full"] else None)
+                        tracks_written=t["tracks"] if t["out_full"] else None,
+                        item_trunc=item_trunc)
 
 
 def decode_track(words):
@@ -259,7 +263,8 @@ def check(case_path, outdir, build, sink=None):
             shown = result.words(prefixes=t["prefixes"] if result.processed else (0, 0),
                                  cut=bool(t["cut"]), cand_full=bool(t["cand_full"]),
                                  entered=t["entered"], out_full=bool(t["out_full"]),
-                                 tracks_written=t["tracks"] if t["out_full"] else None)
+                                 tracks_written=t["tracks"] if t["out_full"] else None,
+                                 item_trunc=bool(t["item_trunc"]))
             unpredicted_match += shown == words
     tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
     dropped = len(dropped_results)
@@ -365,7 +370,7 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
     for result, words in compared:
         t = lst_core.decode_trailer(words[-1])
         cut += t["cut"]
-        if t["cand_full"] or t["out_full"] or t["truncated"]:
+        if t["cand_full"] or t["out_full"] or t["truncated"] or t["item_trunc"]:
             truncated += 1
         tracks = result.tracks_for(t["prefixes"] if result.processed else (0, 0))
         tracks = tracks[:t["tracks"]]

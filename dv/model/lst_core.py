@@ -21,6 +21,7 @@ BUILD_MINIMAL = BUILDS["minimal"]
 
 HITS_MAX = 128
 CANDIDATES_MAX = 128
+ITEM_LIMIT = 1023       # items a seed hit may pass the R-z filter with
 OUTPUT_ROWS = 384
 
 # layers are 0-based here: engine A seeds on layer index 2 with 0 and 1
@@ -337,7 +338,7 @@ def run_engine(event, tables, engine, build):
     seed_bins = np.array([h[2] for h in hits[seed_layer]], dtype=np.int64)
     stats = {"seeds": len(seed_bins), "noroad": 0, "halts": 0, "roads": 0,
              "triplets": 0, "rz_drops": 0, "minhit_drops": 0, "chi_drops": 0,
-             "candidates": 0}
+             "candidates": 0, "items": [0] * len(seed_bins), "overflow": None}
     candidates = []
     if len(seed_bins) == 0:
         return candidates, stats
@@ -380,13 +381,34 @@ def run_engine(event, tables, engine, build):
         for x_id in xs:
             for y_id in ys:
                 stats["triplets"] += 1
+                if build["rz"] and not rz_passes(event, eng, layers, seed_id, x_id, y_id):
+                    stats["rz_drops"] += 1
+                    continue
+
+                # Items past the limit are dropped in the lane, and the seed
+                # hit never completes
+                item = stats["items"][seed_id]
+                stats["items"][seed_id] += 1
+                if item >= ITEM_LIMIT:
+                    if stats["overflow"] is None:
+                        stats["overflow"] = seed_id
+                    continue
                 candidate = triplet_candidate(
                     event, tables, engine, build, by_bin, seed_id, int(x_id),
                     int(y_id), road, k_bins[0], int(seed_bins[seed_id]), k_bins[1], stats)
                 if candidate is not None:
+                    candidate["item"] = item
                     candidates.append(candidate)
     stats["candidates"] = len(candidates)
     return candidates, stats
+
+
+def rz_passes(event, eng, layers, seed_id, x_id, y_id):
+    hits = event.hits
+    zs = hits[layers["seed"]][seed_id][1]
+    zx = hits[layers["x"]][x_id][1]
+    zy = hits[layers["y"]][y_id][1]
+    return abs((zy - zs) * eng["rz_drx"] - (zx - zs) * eng["rz_dry"]) <= eng["rz_tol"]
 
 
 def triplet_candidate(event, tables, engine, build, by_bin, seed_id, x_id, y_id,
@@ -403,12 +425,6 @@ def triplet_candidate(event, tables, engine, build, by_bin, seed_id, x_id, y_id,
     for layer in (layers["seed"], layers["x"], layers["y"]):
         phi[layer], z[layer] = hits[layer][ids[layer]][0], hits[layer][ids[layer]][1]
     zs, zx, zy = z[layers["seed"]], z[layers["x"]], z[layers["y"]]
-
-    # R-z filter
-    if build["rz"]:
-        if abs((zy - zs) * eng["rz_drx"] - (zx - zs) * eng["rz_dry"]) > eng["rz_tol"]:
-            stats["rz_drops"] += 1
-            return None
 
     # seed parameters
     values = ((phi[layers["seed"]], phi[layers["x"]], phi[layers["y"]]), (zs, zx, zy))
@@ -495,9 +511,12 @@ def fit_residuals(tables, ids, phi, z, par):
 # DUPLICATE REMOVAL AND OUTPUT
 
 def select_tracks(candidates, prefixes, dup_n, build):
-    """Kept candidates in output order for the given engine prefixes."""
-    ordered = [c for engine in (0, 1) for c in candidates[engine]
-               if c["seed"] < prefixes[engine]]
+    """Kept candidates in output order for the given engine prefixes. Items
+    of one seed hit may reach duplicate removal in any order, so the order
+    within a seed hit is the item number, not the list order."""
+    ordered = sorted((c for engine in (0, 1) for c in candidates[engine]
+                      if c["seed"] < prefixes[engine]),
+                     key=lambda c: (c["engine"], c["seed"], c["item"]))
     if not build["dedup"] or dup_n in (0, 7):
         return ordered
     rank = sorted(range(len(ordered)), key=lambda i: (ordered[i]["chi2"], i))
@@ -534,11 +553,12 @@ def header_out(event, version, cut):
             | int(cut) << 43 | truncated << 37 | malformed << 31)
 
 
-def trailer_out(event, tracks, prefixes, cut, cand_full, out_full, entered):
+def trailer_out(event, tracks, prefixes, cut, cand_full, out_full, entered,
+                item_trunc=False):
     return (7 << 61 | event.tag << 53 | tracks << 45 | prefixes[0] << 37
             | prefixes[1] << 29 | int(cut) << 28 | int(cand_full) << 27
             | int(out_full) << 26 | int(event.malformed) << 25
-            | int(any(event.truncated)) << 24 | entered << 16)
+            | int(any(event.truncated)) << 24 | entered << 16 | int(item_trunc) << 15)
 
 
 def decode_trailer(word):
@@ -548,6 +568,7 @@ def decode_trailer(word):
         "cut": (word >> 28) & 1, "cand_full": (word >> 27) & 1,
         "out_full": (word >> 26) & 1, "malformed": (word >> 25) & 1,
         "truncated": (word >> 24) & 1, "entered": (word >> 16) & 0xFF,
+        "item_trunc": (word >> 15) & 1,
     }
 
 
@@ -572,6 +593,7 @@ class EventResult:
         self.cut = False
         self.cut_uncertain = False
         self.cand_full = False
+        self.item_trunc = False     # a seed hit passed ITEM_LIMIT items
         self.prefix_limit = None    # largest prefixes a full candidate buffer allows
         self.prefixes = (0, 0)
         self.entered = 0
@@ -584,12 +606,13 @@ class EventResult:
         return not self.cut_uncertain and self.prefix_limit is None
 
     def words(self, prefixes=None, cut=None, cand_full=None, entered=None,
-              out_full=False, tracks_written=None, build=None):
+              out_full=False, tracks_written=None, build=None, item_trunc=None):
         """Output words for the given trailer view (defaults: the model's)."""
         prefixes = self.prefixes if prefixes is None else prefixes
         cut = self.cut if cut is None else cut
         cand_full = self.cand_full if cand_full is None else cand_full
         entered = self.entered if entered is None else entered
+        item_trunc = self.item_trunc if item_trunc is None else item_trunc
         tracks = self.tracks_for(prefixes, build)
         if tracks_written is not None:
             tracks = tracks[:tracks_written]
@@ -597,7 +620,7 @@ class EventResult:
         for track in tracks:
             words += track_words(track)
         words.append(trailer_out(self.event, len(tracks), prefixes, cut,
-                                 cand_full, out_full, entered))
+                                 cand_full, out_full, entered, item_trunc))
         return words
 
     def tracks_for(self, prefixes, build=None):
@@ -639,7 +662,10 @@ def process_events(events, versions, build, proc_bound=None):
             runs = [run_engine(event, tables, engine, build) for engine in (0, 1)]
             result.candidates = (runs[0][0], runs[1][0])
             result.engine_stats = (runs[0][1], runs[1][1])
-            result.full_prefixes = (runs[0][1]["seeds"], runs[1][1]["seeds"])
+            # A seed hit over the item limit ends its engine's prefix
+            result.full_prefixes = tuple(
+                st["seeds"] if st["overflow"] is None else st["overflow"] for _, st in runs)
+            result.item_trunc = any(st["overflow"] is not None for _, st in runs)
             for _, st in runs:
                 work = max(work, st["seeds"] + st["roads"] + st["triplets"]
                            + 4 * st["candidates"])
@@ -679,7 +705,8 @@ def process_events(events, versions, build, proc_bound=None):
                 result.cand_full = True
                 result.entered = CANDIDATES_MAX
                 result.prefix_limit = tuple(
-                    in_order_prefix(result.candidates[engine], prefixes[engine])
+                    min(in_order_prefix(result.candidates[engine], prefixes[engine]),
+                        prefixes[engine])
                     for engine in (0, 1))
                 prefixes = result.prefix_limit
             else:

@@ -7,6 +7,8 @@ import os
 import pickle
 import sys
 
+import numpy as np
+
 # keep the source folder free of byte code
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -403,7 +405,7 @@ def expected_counters(model):
     if no_cut:
         counters["TOT_TRUNCATED"] = sum(
             1 for r, full in zip(results, out_full)
-            if r.cand_full or any(r.event.truncated) or full)
+            if r.cand_full or r.item_trunc or any(r.event.truncated) or full)
     if no_cut and not any(r.cand_full for r in results):
         for name, key in (("TOT_CHI_DROPS", "chi_drops"),
                           ("TOT_MINHIT_DROPS", "minhit_drops")):
@@ -434,7 +436,8 @@ def expected_counters(model):
                 counters["EV_TRACKS"] = len(last.tracks)
             counters["EV_INFO"] = (event.tag | last.version << 8 | int(event.malformed) << 16
                                    | int(last.cut) << 17 | int(last.cand_full) << 18
-                                   | int(any(event.truncated)) << 20)
+                                   | int(any(event.truncated)) << 20
+                                   | int(last.item_trunc) << 22)
     return counters
 
 
@@ -550,6 +553,48 @@ def gen(case_path, outdir, build):
     return model, stimulus
 
 
+def candidate_figures(model):
+    """Candidates per processed event after the minimum-hit check, that is
+    before the chi-square cut, per engine and in all."""
+    results = [r for r in model["results"] if not r.stalled and r.processed]
+    if not results:
+        return []
+    counts = [[st["candidates"] + st["chi_drops"] for st in r.engine_stats] for r in results]
+    parts = []
+    for name, values in (("A", [c[0] for c in counts]), ("B", [c[1] for c in counts])):
+        parts.append(f"engine {name} mean {np.mean(values):.1f}, max {max(values)}")
+    totals = [sum(c) for c in counts]
+    return [f"PERF candidates per event after the minimum-hit check: mean "
+            f"{np.mean(totals):.1f}, max {max(totals)} over {len(totals)} events "
+            f"({'; '.join(parts)}), against {lst_core.CANDIDATES_MAX} places"]
+
+
+def observed_trailers(outdir):
+    """Decoded trailers of the observed output by tag, None without one."""
+    import lst_check
+    path = os.path.join(outdir, "observed.txt")
+    if not os.path.exists(path):
+        return None
+    words, _ = lst_check.read_observed(path)
+    events, _ = lst_check.split_events(words)
+    return {lst_core.decode_trailer(event[-1])["tag"]: lst_core.decode_trailer(event[-1])
+            for event in events}
+
+
+def case_report(case_path, outdir, build):
+    """Prints the candidate figures and what the case is built to show, and
+    returns the number of claims that do not hold."""
+    import lst_cases
+    case, _, model = modelled(case_path, outdir, build)
+    for line in candidate_figures(model):
+        print(line)
+    failed = 0
+    for holds, text in lst_cases.case_facts(case, model, build, observed_trailers(outdir)):
+        print(("CASE " if holds else "FAIL case: ") + text)
+        failed += not holds
+    return failed
+
+
 def parse_build(name):
     return dict(BUILDS[name])
 
@@ -571,7 +616,9 @@ def main(argv=None):
     sink = {name: value for name, value in (("ready_pct", args.ready_pct),
                                             ("stall_at_first", args.stall_at_first))
             if value is not None}
-    return lst_check.check(args.case, args.outdir, build, sink)
+    failed = case_report(args.case, args.outdir, build)
+    status = lst_check.check(args.case, args.outdir, build, sink)
+    return 1 if failed else status
 
 
 if __name__ == "__main__":

@@ -1,4 +1,5 @@
 import contextlib
+import copy
 import io
 import json
 import os
@@ -532,11 +533,11 @@ class CounterTiming(unittest.TestCase):
 
 
 class DuplicateRemoval(unittest.TestCase):
-    def candidate(self, engine, seed, chi2, hits):
+    def candidate(self, engine, seed, chi2, hits, item=0):
         ids = [None] * 6
         for layer, hit_id in hits:
             ids[layer] = hit_id
-        return {"engine": engine, "seed": seed, "chi2": chi2, "ids": ids}
+        return {"engine": engine, "seed": seed, "item": item, "chi2": chi2, "ids": ids}
 
     def test_only_kept_candidates_discard(self):
         # P and Q share nothing; M takes three hits from each
@@ -557,6 +558,19 @@ class DuplicateRemoval(unittest.TestCase):
         self.assertEqual(kept, [b])
         kept = lst_core.select_tracks(([b, c], [a]), (8, 1), 7, lst_core.BUILD_DEFAULT)
         self.assertEqual(kept, [b, c, a])
+
+    def test_item_number_orders_a_seed_hit(self):
+        # items 0 to 3 of one seed hit, all tied, in every arrival order
+        hits = [(0, 1), (1, 1), (2, 1)]
+        items = [self.candidate(0, 2, 3, hits + [(3, n)], item=n) for n in range(4)]
+        other = self.candidate(0, 1, 3, [(0, 5), (1, 5), (2, 5)])
+        rng = np.random.default_rng(3)
+        for _ in range(6):
+            arrived = [items[n] for n in rng.permutation(4)] + [other]
+            for build in (lst_core.BUILD_DEFAULT, NO_FILTERS):
+                kept = lst_core.select_tracks((arrived, []), (3, 0), 3, build)
+                expected = [other, items[0]] if build["dedup"] else [other] + items
+                self.assertEqual(kept, expected)
 
 
 class Registers(unittest.TestCase):
@@ -702,24 +716,41 @@ class SeedDuplicates(unittest.TestCase):
     def key(track):
         return (track["seed"], track["road"], track["ids"][0], track["ids"][1])
 
-    def test_arrival_order_decides(self):
+    def test_item_order_decides(self):
         # Under threshold 4 with the fitter, the one candidate of chi-square 0
         # wins whatever the order
         depends = set()
         for name in ("default", "no_fit", "no_rz"):
             for result in self.run_build(name):
                 first = [c for c in result.candidates[0] if c["seed"] == 0]
+                if not first:
+                    continue
                 rest = [c for c in result.candidates[0] if c["seed"] != 0]
                 chi2 = [c["chi2"] for c in first]
                 self.assertLess(len(set(chi2)), len(chi2), name)
-                # the same candidates with the first seed hit's arriving in reverse
-                swapped = (first[::-1] + rest, result.candidates[1])
+                self.assertEqual([c["item"] for c in first], list(range(len(first))))
+
+                # arrival in reverse changes nothing, reversed item numbers may
+                arrived = (first[::-1] + rest, result.candidates[1])
+                other = lst_core.select_tracks(arrived, result.prefixes,
+                                               result.tables["dup_n"], result.build)
+                self.assertEqual(other, result.tracks)
+                numbers = [dict(c, item=len(first) - 1 - c["item"]) for c in first]
+                swapped = (numbers + rest, result.candidates[1])
                 other = lst_core.select_tracks(swapped, result.prefixes,
                                                result.tables["dup_n"], result.build)
                 if [self.key(t) for t in other] != [self.key(t) for t in result.tracks]:
                     depends.add((name, result.tables["dup_n"]))
         self.assertEqual(depends, {(name, dup_n) for name in ("default", "no_fit", "no_rz")
                                    for dup_n in (5, 6, 4)} - {("default", 4), ("no_rz", 4)})
+
+    def test_spread_event(self):
+        for name in ("default", "minimal", "no_fit", "no_rz", "no_dedup"):
+            model = lst_model.run_model(self.stimulus, lst_core.BUILDS[name])
+            facts = lst_cases.case_facts(self.case, model, lst_core.BUILDS[name])
+            self.assertEqual(len(facts), 3 * 3 + 1)
+            for holds, text in facts:
+                self.assertTrue(holds, f"{name}: {text}")
 
     def test_newest_first_within_a_bin(self):
         # X hits 0 and 2 share bin 10 and z, so hit 2 arrives first and wins
@@ -731,15 +762,16 @@ class SeedDuplicates(unittest.TestCase):
     def test_builds_differ(self):
         counts = {name: [len(r.candidates[0]) for r in self.run_build(name)]
                   for name in ("default", "no_rz", "no_dedup")}
-        self.assertEqual(counts["no_rz"], [15, 75] * 3)
-        self.assertEqual(counts["default"], [5, 25] * 3)
+        self.assertEqual(counts["no_rz"], [15, 75, 0] * 3)
+        self.assertEqual(counts["default"], [5, 25, 0] * 3)
         for result in self.run_build("no_dedup"):
-            self.assertEqual(result.tracks, result.candidates[0])
+            self.assertEqual(result.tracks, result.candidates[0] + result.candidates[1])
         for result in self.run_build("no_fit"):
-            self.assertEqual({c["chi2"] for c in result.candidates[0]}, {0})
+            self.assertEqual({c["chi2"] for c in result.candidates[0] + result.candidates[1]},
+                             {0})
         # repeated pairs of overlapping roads go only where the threshold is 6
         identical = [len(r.tracks) for r in self.run_build("no_rz")]
-        self.assertEqual(identical[2], 12)
+        self.assertEqual(identical[3], 12)
 
 
 class CheckMode(unittest.TestCase):
@@ -749,11 +781,10 @@ class CheckMode(unittest.TestCase):
     def tearDown(self):
         shutil.rmtree(self.dir)
 
-    def gen(self, name):
+    def gen(self, name, build=lst_core.BUILD_DEFAULT):
         out = os.path.join(self.dir, name)
         with contextlib.redirect_stdout(io.StringIO()):
-            model, stimulus = lst_model.gen(os.path.join(CASES, name + ".json"), out,
-                                            lst_core.BUILD_DEFAULT)
+            model, stimulus = lst_model.gen(os.path.join(CASES, name + ".json"), out, build)
         return out, model
 
     def write_observed(self, out, words, model, snapshot=None):
@@ -769,11 +800,10 @@ class CheckMode(unittest.TestCase):
             for name, value in counters.items():
                 f.write(f"{name} {value:x}\n")
 
-    def run_check(self, name, out):
+    def run_check(self, name, out, build=lst_core.BUILD_DEFAULT):
         stdout = io.StringIO()
         with contextlib.redirect_stdout(stdout):
-            code = lst_check.check(os.path.join(CASES, name + ".json"), out,
-                                   lst_core.BUILD_DEFAULT)
+            code = lst_check.check(os.path.join(CASES, name + ".json"), out, build)
         return code, stdout.getvalue()
 
     def test_exact_match_and_mismatch(self):
@@ -1023,6 +1053,131 @@ class CheckMode(unittest.TestCase):
         trailer = lst_core.decode_trailer(words[1])
         self.assertEqual((trailer["tag"], trailer["prefixes"], trailer["tracks"]), (0, (1, 1), 0))
         self.assertEqual((words[0] >> 45) & 0xFF, 0)
+
+
+class ItemNumber(CheckMode):
+    NO_RZ = lst_core.BUILDS["no_rz"]
+
+    def test_numbered_after_the_filter(self):
+        with open(os.path.join(CASES, "seed_duplicates.json")) as f:
+            stimulus = lst_cases.build_case(json.load(f))
+        plain = lst_model.run_model(stimulus, self.NO_RZ)["results"][1]
+        filtered = lst_model.run_model(stimulus, lst_core.BUILD_DEFAULT)["results"][1]
+        layers = lst_core.ENGINE_LAYERS[0]
+        eng = plain.tables["eng"][0]
+        for seed in range(5):
+            every = [c for c in plain.candidates[0] if c["seed"] == seed]
+            kept = [c for c in filtered.candidates[0] if c["seed"] == seed]
+            self.assertEqual([c["item"] for c in every], list(range(len(every))))
+            self.assertEqual([c["item"] for c in kept], list(range(len(kept))))
+            passing = [c for c in every if lst_core.rz_passes(
+                plain.event, eng, layers, seed, c["ids"][0], c["ids"][1])]
+            self.assertEqual([(c["road"], c["ids"]) for c in kept],
+                             [(c["road"], c["ids"]) for c in passing])
+            self.assertLess(len(kept), len(every))
+
+    def test_limit(self):
+        out, model = self.gen("item_limit", self.NO_RZ)
+        first, second = model["results"]
+        self.assertEqual([first.engine_stats[0]["items"], second.engine_stats[0]["items"]],
+                         [[4, 1023, 4], [4, 1129, 4]])
+        self.assertEqual((first.prefixes, first.item_trunc), ((3, 0), False))
+        self.assertEqual((second.prefixes, second.item_trunc), ((1, 0), True))
+        self.assertTrue(first.certain and second.certain)
+
+        # items past the limit are never projected
+        for result in (first, second):
+            self.assertEqual(result.engine_stats[0]["minhit_drops"], 1023)
+        self.assertEqual({t["seed"] for t in second.tracks}, {0})
+        self.assertEqual(second.entered, 8)
+
+        # with a minimum of 3 hits items 0 to 1022 become candidates
+        tables = copy.deepcopy(second.tables)
+        tables["eng"][0]["min_hits"] = 3
+        candidates, stats = lst_core.run_engine(second.event, tables, 0, self.NO_RZ)
+        heavy = [c["item"] for c in candidates if c["seed"] == 1]
+        self.assertEqual(heavy, list(range(lst_core.ITEM_LIMIT)))
+        self.assertEqual(stats["overflow"], 1)
+
+        # trailer bit 15, EV_INFO bit 22, TOT_TRUNCATED
+        self.assertEqual(first.words()[-1] >> 15 & 1, 0)
+        self.assertEqual(second.words()[-1] >> 15 & 1, 1)
+        self.assertEqual(lst_core.decode_trailer(second.words()[-1])["item_trunc"], 1)
+        counters = lst_model.expected_counters(model)
+        self.assertEqual(counters["EV_INFO"] >> 22, 1)
+        self.assertEqual(counters["EV_PREFIX"], 1)
+        self.assertEqual(counters["TOT_TRUNCATED"], 1)
+
+        for holds, text in lst_cases.case_facts({"kind": "item_limit"}, model, self.NO_RZ):
+            self.assertTrue(holds, text)
+
+    def test_check_of_the_flag(self):
+        out, model = self.gen("item_limit", self.NO_RZ)
+        words = [w for r in model["results"] for w in r.words()]
+        self.write_observed(out, words, model)
+        code, text = self.run_check("item_limit", out, self.NO_RZ)
+        self.assertEqual(code, 0, text)
+
+        words[-1] ^= 1 << 15
+        self.write_observed(out, words, model)
+        code, text = self.run_check("item_limit", out, self.NO_RZ)
+        self.assertEqual(code, 1)
+        self.assertIn("event 2: output words differ", text)
+
+        words[-1] ^= 1 << 15
+        self.write_observed(out, words, model, {"EV_INFO": 2 | 1 << 8})
+        code, text = self.run_check("item_limit", out, self.NO_RZ)
+        self.assertEqual(code, 1)
+        self.assertIn("counter EV_INFO", text)
+
+    def test_flag_of_a_cut_event(self):
+        _, model = self.gen("item_limit", self.NO_RZ)
+        for result, limited in zip(model["results"], (False, True)):
+            result.cut = result.cut_uncertain = True
+            for flag in (0, 1):
+                words = result.words(prefixes=(1, 0), cut=True, item_trunc=bool(flag))
+                tally = lst_check.Tally()
+                expected = lst_check.expected_words(result, words[-1], tally, False)
+                # a cut can come before the limit, so either flag is allowed
+                # where the model finds it and only 0 elsewhere
+                self.assertEqual(expected == words, limited or not flag)
+                self.assertEqual(tally.failed, 0)
+
+    def test_cut_among_the_ways(self):
+        minimal = lst_core.BUILD_MINIMAL
+        with open(os.path.join(CASES, "way_cut.json")) as f:
+            case = json.load(f)
+        model = lst_model.run_model(lst_cases.build_case(case), minimal)
+        first = model["results"][0]
+        self.assertTrue(first.cut_uncertain)
+        heavy = len(case["light"])
+        self.assertEqual(first.engine_stats[0]["items"], [1] * heavy + [96])
+
+        facts = lst_cases.case_facts(case, model, minimal)
+        self.assertEqual(len(facts), 2)
+        for holds, text in facts:
+            self.assertTrue(holds, text)
+
+        # in a run the trailer must end engine A's prefix at the heavy seed hit
+        words = first.words(prefixes=(heavy, 0), cut=True)
+        trailer = lst_core.decode_trailer(words[-1])
+        for prefix, cut, holds in ((heavy, 1, True), (heavy + 1, 1, False),
+                                   (heavy - 1, 1, False), (heavy, 0, False)):
+            shown = dict(trailer, prefixes=(prefix, 0), cut=cut)
+            facts = lst_cases.case_facts(case, model, minimal, {first.event.tag: shown})
+            self.assertEqual(facts[-1][0], holds, facts[-1][1])
+        facts = lst_cases.case_facts(case, model, minimal, {})
+        self.assertFalse(facts[-1][0])
+
+    def test_candidate_figures(self):
+        with open(os.path.join(CASES, "seed_duplicates.json")) as f:
+            stimulus = lst_cases.build_case(json.load(f))
+        model = lst_model.run_model(stimulus, self.NO_RZ)
+        lines = lst_model.candidate_figures(model)
+        self.assertEqual(len(lines), 1)
+        self.assertRegex(lines[0], r"^PERF candidates per event after the minimum-hit check: "
+                                   r"mean 42\.0, max 75 over 9 events \(engine A mean 30\.0, "
+                                   r"max 75; engine B mean 12\.0, max 36\)")
 
 
 class Generator(unittest.TestCase):
