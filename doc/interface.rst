@@ -259,19 +259,19 @@ seed index.
 
 Each engine has N encoder lanes (``lanes`` in the configuration, 4 in both
 shipped builds). After coincidence, a seed hit with no road is counted and
-goes no further. Any other seed hit goes with its road vector to the
-lowest-numbered lane whose input register is empty, and the loop stalls
-while every input register is full. A lane handles all roads of its seed
-hit, so that seed hit's triplets keep the order given under Triplets.
+goes no further, and it is complete as soon as the loop passes it. Any
+other seed hit goes with its road vector to the lowest-numbered lane whose
+input register is empty, and the loop stalls while every input register is
+full. A lane handles all roads of its seed hit and numbers its items (see
+Items).
+
 Projection has P ways (``proj_ways`` in the configuration, 1 in the default
-build and 4 in the minimal one). When the first item of a seed hit is
-offered by its lane, the lane is bound to the way with the fewest items
-between the merge and projection (round-robin among equal ones, decided on
-the previous cycle's counts). It stays bound until the seed hit's last item
-is taken. Each way takes one triplet per cycle, round-robin over the lanes
-bound to it that have one ready.
-Candidates of different seed hits can therefore interleave and leave an
-engine out of seed order.
+build and 4 in the minimal one). The merge deals up to P items per cycle
+from the lanes, each to a different way, the ways with the fewest items
+between the merge and projection first. An item goes to a way on its own,
+whatever its seed hit, so the items of one heavy seed hit spread over all
+ways instead of queueing in one. Candidates of one seed hit, and of
+different seed hits, can therefore leave an engine in any order.
 
 The loop time of an event (``EV_LOOP_A``, ``EV_LOOP_B``) counts the cycles
 from the one in which the first seed hit is taken by a lane or dropped for
@@ -350,6 +350,27 @@ With seed, X and Y hit z values ``zs``, ``zx`` and ``zy`` and the engine's
 computed without overflow. In a build without the R-z filter every triplet
 passes.
 
+Items
+~~~~~
+
+A triplet that passes the R-z filter is an item of its seed hit. The lane
+numbers the items of its seed hit from 0 in the order in which it forms
+them, which is the order given under Triplets, and a triplet that fails the
+filter takes no number. The 10-bit item number stays with the item up to
+duplicate removal, where it orders the candidates of one seed hit.
+
+Every seed hit that reaches a lane closes with exactly one closing item.
+This is either its last item, marked as the last, or a bare end marker
+that carries the number of items passed (0 allowed) and no triplet. A bare
+end marker does not enter a projection way.
+
+A seed hit may pass at most 1,023 items, numbered 0 to 1,022. When a
+1,024th would pass, the lane drops it and every later triplet of the seed
+hit, reads its bins as it otherwise would, and closes the seed hit with a
+bare end marker that flags the overflow. The seed hit never completes and
+ends its engine's prefix (see Truncation and prefixes). Items 0 to 1,022
+are projected, fitted and counted as usual.
+
 Seed parameters
 ~~~~~~~~~~~~~~~
 
@@ -390,24 +411,24 @@ candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
 dropped and counted. Its mask has a bit per layer with a hit.
 
 Each projection way has its own reader on each projection layer and works
-through its triplets in the order it took them. Because one lane carries a
-whole seed hit and stays bound to one way for it, every triplet of a seed
-hit passes through the same way in the order given under Triplets. Results that carry a
-candidate or the end of a seed hit leave projection one per cycle,
-round-robin over the ways that have one. A candidate dropped under
-``min_hits`` that does not end its seed hit leaves its way in the cycle it
-is ready, in every way at once, and is counted there, so the drop total can
-grow by up to P + 1 in one cycle. A seed hit's work has left projection when
-the result of its last triplet has left.
+through its items in the order it took them. Candidates leave projection
+one per cycle, round-robin over the ways that have one. A candidate dropped
+under ``min_hits`` leaves its way in the cycle it is ready, in every way at
+once, and is counted there, so the drop total can grow by up to P + 1 in
+one cycle.
 
-A triplet whose windows hold no occupied bin on any projection layer
-reads no store, so its result can leave ahead of triplets that other ways
-took earlier. Projection keeps no fixed latency between ways.
+An item leaves projection when its candidate is passed on toward the
+fitter's arbiter, or when it is dropped under ``min_hits``. A seed hit is
+complete when its closing item or end marker has been seen and every one of
+its items has left projection. Completion is never reported while an item
+of the seed hit is still inside projection, that is in a seed FIFO, the
+seed-parameter stage, a way or the output stage.
 
-Within a seed hit, candidates leave the engine in road order, then triplet
-order, for any P. Duplicate removal breaks chi-square ties by this order, so
-the number of ways never changes which duplicate survives. Seed hits of
-different lanes and ways interleave (see Seeding).
+A triplet whose windows hold no occupied bin on any projection layer reads
+no store, so its result can leave ahead of items that other ways took
+earlier. Projection keeps no fixed latency between ways, and the items of
+one seed hit can leave it in any order. Duplicate removal puts them back in
+item order, so neither P nor the time each way takes changes the tracks.
 
 Store reads
 ~~~~~~~~~~~
@@ -495,10 +516,11 @@ the event is flagged, and the prefix of its engine ends at its seed index if
 that is lower (see Truncation).
 
 Output order is engine A then engine B, each by seed index, and within a
-seed hit in arrival order. Candidates beyond their engine's prefix are
-removed first. Two candidates share a hit when they have a hit on the same
-layer with the same id. With the duplicate threshold ``DUP_N`` (1 to 6),
-survival is decided in rank order. A candidate ranks before another when
+seed hit by item number. Candidates arrive in any order, so the buffer
+places each one by this key and never by its arrival. Candidates beyond
+their engine's prefix are removed first. Two candidates share a hit when
+they have a hit on the same layer with the same id. With the duplicate
+threshold ``DUP_N`` (1 to 6), survival is decided in rank order. A candidate ranks before another when
 its chi-square is lower, or equal and it comes earlier in output order.
 Taking candidates in rank order, a candidate is discarded when an already
 kept candidate shares at least ``DUP_N`` hits with it, and kept otherwise.
@@ -632,13 +654,14 @@ Truncation and prefixes
 Every loss inside the block leaves an output that the trailer describes.
 
 * The prefix of an engine is the number of its leading seed hits, in seed
-  order, whose work is complete. The event's tracks are exactly those that
-  the rules above give for the seed hits below the prefixes. Without
-  truncation each prefix equals the hit count of the engine's seed layer.
+  order, that are complete (see Projection). The event's tracks are exactly
+  those that the rules above give for the seed hits below the prefixes.
+  Without truncation each prefix equals the hit count of the engine's seed
+  layer.
 * A cut during processing sets each prefix to the number of leading seed
-  hits, in seed order, whose work had completely left the engine in the
-  cycle of the cut. Seed hits past the first incomplete one do not count,
-  even when their work has left, and their candidates are removed.
+  hits, in seed order, that were complete in the cycle of the cut. Seed
+  hits past the first incomplete one do not count, even when their work
+  has left, and their candidates are removed.
 * A candidate that finds the candidate buffer full lowers its engine's
   prefix to its seed index if that is lower, so the rest of its seed hit is
   removed too.
@@ -647,6 +670,13 @@ Every loss inside the block leaves an output that the trailer describes.
   are exact, and each engine's prefix is at most the one that arrival in
   seed order would give. The trailer gives the prefixes, and the tracks are
   exactly those of the seed hits below them.
+* A seed hit over the item limit (see Items) ends its engine's prefix at
+  its seed index if that is lower. The engine goes on with the later seed
+  hits, and the event ends as usual once they are complete and every item
+  of the overflowed seed hit has left projection. The trailer and
+  ``EV_INFO`` flag the item truncation, and the event counts in
+  ``TOT_TRUNCATED``. In a cut event the flag is set only where a lane had
+  reached the limit before the cut.
 * The output buffer has 384 rows. A header, a trailer and each track take
   one row, from the cycle it enters the buffer until its last word has been
   transferred. When a header arrives, a row for it and one for its trailer
@@ -687,6 +717,8 @@ Error cases
      - older event cut, cut counter
    * - candidate buffer full
      - prefix lowered, flag
+   * - 1,024th item of a seed hit
+     - rest of the seed hit dropped, prefix ended at it, flag
    * - output buffer full
      - rest of the event's tracks dropped, flag
    * - no space for an event's header and trailer
@@ -1196,17 +1228,16 @@ Meeting requests
   event.
 * A seed hit with roads finds several lanes free: it goes to the
   lowest-numbered one.
-* Several lanes start a seed hit in one cycle: each is bound to a way by
-  the same backlog counts, so they can share a way. The choice is free
-  because it never splits a seed hit.
-* Several lanes bound to one projection way have a triplet ready in one
-  cycle: the way takes them round-robin, one per cycle.
-* Several projection ways have a candidate or the end of a seed hit in
-  one cycle: they leave round-robin, one per cycle. Drops under
-  ``min_hits`` leave every way at once.
-* In both cases the interleaving of seed hits is free because duplicate
-  removal restores the output order, and the order within a seed hit does
-  not depend on it.
+* Several lanes offer an item in one cycle: the merge deals up to P of
+  them, each to a different way, the least loaded ways first. Which lanes
+  are served first, and which of two equally loaded ways takes an item, is
+  free.
+* Several projection ways have a candidate in one cycle: they leave
+  round-robin, one per cycle. Drops under ``min_hits`` leave every way at
+  once.
+* In both cases the order in which items leave is free, within a seed hit
+  and between seed hits, because duplicate removal restores the output
+  order from the seed index and the item number.
 * Both engines offer a candidate to the fitter in one cycle: they are taken
   alternately. The interleaving is free because duplicate removal restores
   the output order.
@@ -1216,7 +1247,8 @@ Meeting requests
   that event starts: the event starts as cut, is not processed, and goes
   out with prefixes of 0.
 * A cut and the completion of a seed hit in one cycle: the seed hit counts
-  as complete if its last candidate left its engine in that cycle or before.
+  as complete if its closing item had been seen and its last item left
+  projection in that cycle or before.
 * A cut and a full candidate buffer in one event: each engine's prefix in
   the trailer is the lower of the two.
 * The end of event k-3 leaves duplicate removal in the cycle in which
