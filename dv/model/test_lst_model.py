@@ -1055,8 +1055,15 @@ class CheckMode(unittest.TestCase):
         self.assertEqual((words[0] >> 45) & 0xFF, 0)
 
 
-class ItemNumber(CheckMode):
+class ItemNumber(unittest.TestCase):
     NO_RZ = lst_core.BUILDS["no_rz"]
+
+    # the check-mode helpers, without running the check-mode tests again
+    setUp = CheckMode.setUp
+    tearDown = CheckMode.tearDown
+    gen = CheckMode.gen
+    write_observed = CheckMode.write_observed
+    run_check = CheckMode.run_check
 
     def test_numbered_after_the_filter(self):
         with open(os.path.join(CASES, "seed_duplicates.json")) as f:
