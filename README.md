@@ -232,16 +232,17 @@ Layout and timing at `CFG_LAYOUT`, ASAP7, 2.78 ns, corners WC and BC:
 | lst_pse | `make pnr-unit-pse` | 1,704 | +981.7 / +1213.2 ps | +3.6 / +15.4 ps | 0 | |
 | lst_align | `make pnr-unit-align` | 7,724 | +962.5 / +1275.6 ps | +17.9 / +20.2 ps | 0 | |
 | lst_coinc | `make pnr-unit-coinc` | 23,085 | +1117.7 / +1266.8 ps | +67.0 / +28.1 ps | 0 | 8.5 GB |
-| lst_expand_par | `make pnr-unit-expand_par` | 29,390 | +897.0 / +1169.0 ps | +71.8 / +32.3 ps | 0 | 8.0 GB |
+| lst_expand_par | `make pnr-unit-expand_par` | 28,256 | +877.1 / +1150.3 ps | +72.7 / +28.1 ps | 0 | 8.2 GB |
 | lst_store, 8 readers on 2 copies | `make pnr-unit-store` | 36,662 | +344.6 / +855.0 ps | +81.7 / **-5.8** ps | 0 | 14.5 GB |
 
 The pse and align runs were made with their tables on pins, before the
 layout tops held them in flops. The coinc run holds its map in flops. Its
 first detailed routing ran out of memory beside other builds, so detailed
 routing was started again from the saved global route and reached 0
-violations in four passes. The expand_par run holds the seed coefficients
-in flops and took 54 minutes, with 0 violations after five passes of
-detailed routing.
+violations in four passes. The expand_par row is the run on the stage that
+carries the item number and holds its input ready low in reset. It holds
+the seed coefficients in flops and took 83 minutes beside other builds
+(the run before these changes gave 29,390 cells and took 54 minutes).
 
 The store run routed clean in 127 minutes, with 8,121 violations after
 the first pass of detailed routing and 0 after the last, but it misses
