@@ -29,15 +29,15 @@ module lst_project
     input  logic      out_ready,
     output lst_cand_t out,
 
-    // a seed hit whose work has left this unit, in the order of its last item
-    output logic        seed_done,
-    output cnt_t        seed_done_idx,
-    output drop_count_t minhit_drop     // drops this cycle
+    // minimum-hit drops, which leave their ways at once
+    output logic        [CFG.proj_ways-1:0] drop_valid,
+    output cnt_t        [CFG.proj_ways-1:0] drop_seed,
+    output drop_count_t                     minhit_drop  // drops this cycle
 );
 
   localparam int unsigned WAYS = CFG.proj_ways;
 
-  if (WAYS < 1 || WAYS + 1 >= 2 ** MINHIT_DROP_W) begin : g_bad_size
+  if (WAYS < 1 || WAYS >= 2 ** MINHIT_DROP_W) begin : g_bad_size
     $error("lst_project: needs at least one way and a drop count that holds every way");
   end
 
@@ -45,10 +45,7 @@ module lst_project
   logic      [WAYS-1:0] way_valid;
   logic      [WAYS-1:0] way_ready;
   lst_cand_t [WAYS-1:0] way_out;
-  logic      [WAYS-1:0] way_cand;
   logic      [WAYS-1:0] way_drop;
-  logic      [WAYS-1:0] way_last;
-  logic      [WAYS-1:0] way_bare;  // a drop or an empty item with no completion
   logic      [WAYS-1:0] way_req;
 
   // OUTPUT STAGE
@@ -56,15 +53,8 @@ module lst_project
   logic                 stage_load;
   logic                 stage_take;
   logic                 stage_valid;
-  logic                 stage_cand;
-  logic                 stage_drop;
-  logic                 stage_last;
-  logic                 stage_drop_out;
   lst_cand_t            stage;
   lst_cand_t            pick;
-  logic                 pick_cand;
-  logic                 pick_drop;
-  logic                 pick_last;
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     lst_project_way #(
@@ -90,18 +80,14 @@ module lst_project
         .out_valid   (way_valid[w]),
         .out_ready   (way_ready[w]),
         .out         (way_out[w]),
-        .out_cand    (way_cand[w]),
-        .out_drop    (way_drop[w]),
-        .out_last    (way_last[w])
+        .out_drop    (way_drop[w])
     );
   end
 
   // WAY ARBITER
-  // Bare results leave every way at once and never enter the stage, so that
-  // drops do not hold the ways to one result a cycle. A completion takes its
-  // turn like a candidate and stays in order with its way's candidates.
-  assign way_bare = way_valid & ~way_cand & ~way_last;
-  assign way_req  = way_valid & ~way_bare;
+  // Drops leave every way at once and never enter the stage, so that they
+  // do not hold the ways to one result a cycle. Candidates take turns.
+  assign way_req = way_valid & ~way_drop;
 
   if (WAYS > 1) begin : g_arb
     lst_rr_arb #(
@@ -118,40 +104,23 @@ module lst_project
   end
 
   always_comb begin
-    pick      = '0;
-    pick_cand = 1'b0;
-    pick_drop = 1'b0;
-    pick_last = 1'b0;
+    pick = '0;
     for (int w = 0; w < WAYS; w++) begin
-      if (grant[w]) begin
-        pick      = way_out[w];
-        pick_cand = way_cand[w];
-        pick_drop = way_drop[w];
-        pick_last = way_last[w];
-      end
+      if (grant[w]) pick = way_out[w];
     end
   end
 
   assign stage_load = !stage_valid || out_ready;
   assign stage_take = stage_load && (way_req != '0);
-  assign way_ready  = way_bare | (stage_load ? grant : '0);
+  assign way_ready  = way_drop | (stage_load ? grant : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
-      stage_cand  <= 1'b0;
-      stage_drop  <= 1'b0;
-      stage_last  <= 1'b0;
     end else if (flush) begin
       stage_valid <= 1'b0;
-      stage_cand  <= 1'b0;
-      stage_drop  <= 1'b0;
-      stage_last  <= 1'b0;
     end else if (stage_load) begin
       stage_valid <= stage_take;
-      stage_cand  <= stage_take && pick_cand;
-      stage_drop  <= stage_take && pick_drop;
-      stage_last  <= stage_take && pick_last;
     end
   end
 
@@ -159,33 +128,29 @@ module lst_project
     if (stage_take) stage <= pick;
   end
 
-  // A completion without a candidate still waits for out_ready, so that it
-  // is reported only in a cycle in which the next stage takes items.
-  assign out_valid      = stage_valid && stage_cand;
-  assign out            = stage;
-  assign seed_done      = stage_valid && stage_last && out_ready;
-  assign seed_done_idx  = stage.seed_idx;
-  assign stage_drop_out = stage_valid && stage_drop && out_ready;
+  assign out_valid = stage_valid;
+  assign out       = stage;
 
-  // DROP COUNT
+  // DROPS
+  assign drop_valid = way_valid & way_drop;
+
   always_comb begin
-    minhit_drop = MINHIT_DROP_W'(stage_drop_out);
+    minhit_drop = '0;
     for (int w = 0; w < WAYS; w++) begin
-      minhit_drop = minhit_drop + MINHIT_DROP_W'(way_bare[w] && way_drop[w]);
+      drop_seed[w] = way_out[w].seed_idx;
+      minhit_drop  = minhit_drop + MINHIT_DROP_W'(drop_valid[w]);
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_stage_ready_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_ready & ~way_bare));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_ready & ~way_drop));
   a_stage_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     stage_valid && !out_ready |=> stage_valid && $stable(
-      {stage, stage_cand, stage_drop, stage_last}
+      stage
   ));
-  a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && stage_drop_out));
 `endif
 
 endmodule

@@ -31,9 +31,7 @@ module lst_project_way
     output logic      out_valid,
     input  logic      out_ready,
     output lst_cand_t out,
-    output logic      out_cand,  // carries a candidate
-    output logic      out_drop,  // a triplet under the minimum hit count
-    output logic      out_last   // last item of its seed hit
+    output logic      out_drop   // a triplet under the minimum hit count, no candidate
 );
 
   localparam int unsigned PROJ = 3;
@@ -79,14 +77,11 @@ module lst_project_way
   typedef logic signed [DZ_W-1:0] dz_t;
 
   // What the pipeline and the join read of an item
-  typedef struct packed {
-    cnt_t seed_idx;
-    logic last;
-    logic none;
-  } item_t;
+  typedef struct packed {cnt_t seed_idx;} step_t;
 
   // The rest of a triplet, kept in the store from entry to the join
   typedef struct packed {
+    item_t             item;
     logic [ROAD_W-1:0] road;
     bin_t              ka;
     bin_t              kb;
@@ -217,30 +212,30 @@ module lst_project_way
   // FRONT PIPELINE
   logic                          in_take;
   logic                          front_valid;
-  item_t                         front_item;
+  step_t                         front_item;
   lst_par_t                      front_par;
   logic                          front_load;
 
   logic                          prod_valid;
-  item_t                         prod_item;
+  step_t                         prod_item;
   part_t     [    PROJ-1:0][1:0] part;  // phi at index 0, z at 1
   logic                          prod_load;
 
   logic                          pred_valid;
-  item_t                         pred_item;
+  step_t                         pred_item;
   pred_t     [    PROJ-1:0]      pred_phi;
   near_z_t   [    PROJ-1:0]      pred_z;
   logic                          pred_load;
 
   logic                          diff_valid;
-  item_t                         diff_item;
+  step_t                         diff_item;
   diff_t     [    PROJ-1:0]      diff_phi;
   near_phi_t [    PROJ-1:0]      diff_near_phi;
   near_z_t   [    PROJ-1:0]      diff_near_z;
   logic                          diff_load;
 
   logic                          low_valid;
-  item_t                         low_item;
+  step_t                         low_item;
   logic      [    PROJ-1:0]      low_ok;
   low_t      [    PROJ-1:0]      low_bin;
   near_phi_t [    PROJ-1:0]      low_near_phi;
@@ -248,7 +243,7 @@ module lst_project_way
   logic                          low_load;
 
   logic                          job_valid;
-  item_t                         job_item;
+  step_t                         job_item;
   job_t      [    PROJ-1:0]      job;
   logic                          job_load;
   logic                          job_push;
@@ -256,7 +251,7 @@ module lst_project_way
   logic      [    PROJ-1:0]      job_q_in_ready;
   logic                          trip_q_in_ready;
   logic                          trip_q_valid;
-  item_t                         trip_q_head;
+  step_t                         trip_q_head;
   logic                          trip_q_pop;
 
   // TRIPLET STORE
@@ -278,8 +273,6 @@ module lst_project_way
   // JOIN
   logic                          join_go;
   logic                          cand_valid;
-  logic                          cand_emit;
-  logic                          cand_last;
   logic                          cand_drop;
   cnt_t                          cand_seed_idx;
   logic      [    PROJ-1:0]      cand_found;
@@ -289,7 +282,7 @@ module lst_project_way
   logic      [         2:0]      found_count;
 
   // HANDSHAKE
-  assign job_push   = job_valid && trip_q_in_ready && (job_item.none || (&job_q_in_ready));
+  assign job_push   = job_valid && trip_q_in_ready && (&job_q_in_ready);
   assign job_load   = !job_valid || job_push;
   assign low_load   = !low_valid || job_load;
   assign diff_load  = !diff_valid || low_load;
@@ -326,7 +319,7 @@ module lst_project_way
 
   always_ff @(posedge clk) begin
     if (in_take) begin
-      front_item <= '{seed_idx: in.seed_idx, last: in.last, none: in.none};
+      front_item <= '{seed_idx: in.seed_idx};
       front_par  <= in.par;
     end
   end
@@ -439,7 +432,7 @@ module lst_project_way
   // verilator lint_off PINCONNECTEMPTY
   // No queue in this unit needs its fill level
   lst_fifo #(
-      .T    (item_t),
+      .T    (step_t),
       .DEPTH(TRIP_DEPTH)
   ) u_trip_q (
       .clk      (clk),
@@ -461,6 +454,7 @@ module lst_project_way
   // macro holds its read data until the next read, so they stay put while
   // out waits.
   assign store_in = '{
+          item: in.item,
           road: in.road,
           ka: in.ka,
           kb: in.kb,
@@ -556,7 +550,7 @@ module lst_project_way
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (flush),
-        .in_valid (job_push && !job_item.none),
+        .in_valid (job_push),
         .in_ready (job_q_in_ready[k]),
         .in_data  (job[k]),
         .out_valid(job_q_valid),
@@ -699,9 +693,9 @@ module lst_project_way
 
   // JOIN
   assign cand_load  = !cand_valid || out_ready;
-  assign join_go    = cand_load && trip_q_valid && (trip_q_head.none || (&result_valid));
+  assign join_go    = cand_load && trip_q_valid && (&result_valid);
   assign trip_q_pop = join_go;
-  assign result_pop = join_go && !trip_q_head.none;
+  assign result_pop = join_go;
 
   always_comb begin
     found_count = 3'd3;
@@ -715,19 +709,13 @@ module lst_project_way
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid <= 1'b0;
-      cand_emit  <= 1'b0;
-      cand_last  <= 1'b0;
       cand_drop  <= 1'b0;
     end else if (flush) begin
       cand_valid <= 1'b0;
-      cand_emit  <= 1'b0;
-      cand_last  <= 1'b0;
       cand_drop  <= 1'b0;
     end else if (cand_load) begin
       cand_valid <= join_go;
-      cand_emit  <= join_go && !trip_q_head.none && !next_drop;
-      cand_last  <= join_go && trip_q_head.last;
-      cand_drop  <= join_go && !trip_q_head.none && next_drop;
+      cand_drop  <= join_go && next_drop;
     end
   end
 
@@ -746,6 +734,7 @@ module lst_project_way
     out                  = '0;
     out.engine           = ENGINE;
     out.seed_idx         = cand_seed_idx;
+    out.item             = stored.item;
     out.road             = stored.road;
     out.ka               = stored.ka;
     out.kb               = stored.kb;
@@ -774,9 +763,7 @@ module lst_project_way
   end
 
   assign out_valid = cand_valid;
-  assign out_cand  = cand_emit;
   assign out_drop  = cand_drop;
-  assign out_last  = cand_last;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -801,11 +788,11 @@ module lst_project_way
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid && $stable(
-      {out, out_cand, out_drop, out_last}
+      {out, out_drop}
   ));
-  a_out_kind :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    out_valid |-> !(out_cand && out_drop));
+  // A bare end marker closes its seed hit in the engine and never enters a way
+  a_no_bare :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid |-> !in.none);
   // A layer result waits in its queue only while its triplet does
   for (genvar k = 0; k < PROJ; k++) begin : g_join_check
     a_result_has_trip :

@@ -302,6 +302,7 @@ package tb_seed_model_pkg;
     c = '0;
     c.engine = engine;
     c.seed_idx = t.seed_idx;
+    c.item = t.item;
     c.road = t.road;
     c.ka = t.ka;
     c.kb = t.kb;

@@ -34,8 +34,8 @@ module tb_project_bench
   logic                         out_valid;
   logic                         out_ready;
   lst_cand_t                    out;
-  logic                         seed_done;
-  cnt_t                         seed_done_idx;
+  logic         [WAYS-1:0]           drop_valid;
+  cnt_t         [WAYS-1:0]           drop_seed;
   drop_count_t                  minhit_drop;
 
   lst_hit_t                     hits          [3] [HITS];
@@ -70,8 +70,8 @@ module tb_project_bench
       .out_valid    (out_valid),
       .out_ready    (out_ready),
       .out          (out),
-      .seed_done    (seed_done),
-      .seed_done_idx(seed_done_idx),
+      .drop_valid   (drop_valid),
+      .drop_seed    (drop_seed),
       .minhit_drop  (minhit_drop)
   );
 
@@ -116,13 +116,13 @@ module tb_project_bench
   endfunction
 
   // SCOREBOARD
-  // Candidates are expected per seed hit, in the order its items came in,
-  // because ways finish seed hits out of order.
-  lst_cand_t expected       [SEEDS] [$];
-  bit        last_in        [SEEDS];  // the seed hit's last item was taken
-  bit        done_seen      [SEEDS];
-  int        way_of         [SEEDS];
-  int        open_seeds;  // last item taken, completion not yet seen
+  // Candidates are expected by seed hit and item number, because ways
+  // finish items out of order. A drop must come out of the way its item
+  // went into.
+  lst_cand_t expected       [SEEDS] [int];
+  bit        sent           [SEEDS] [int];
+  int        drops_pending  [WAYS] [SEEDS];
+  int        item_high      [SEEDS];  // highest item number out of each seed hit
   int        open_cands;
   int        drops_expected;
   int        drops_seen;
@@ -130,8 +130,9 @@ module tb_project_bench
   int        cands_seen;
   int        found_layers;
   int        ties_seen;
-  int        overtakes;  // candidates out after one of a later seed hit of another way
-  int        latest_seed;
+  int        reorders;  // candidates out after a higher item of their seed hit
+  int        spread_seeds;  // seed hits whose items took more than one way
+  int        way_mask       [SEEDS];
   int        accept_first;
   int        accept_last;
   int        accepts;
@@ -142,22 +143,32 @@ module tb_project_bench
 
   function automatic string cand_text(input lst_cand_t c);
     string text;
-    text = $sformatf("seed %0d road %0d mask %06b", c.seed_idx, c.road, c.mask);
+    text = $sformatf("seed %0d item %0d road %0d mask %06b", c.seed_idx, c.item, c.road, c.mask);
     for (int l = 0; l < LAYERS; l++) begin
       text = {text, $sformatf(" L%0d id %0d phi %0d z %0d", l + 1, c.id[l], c.phi[l], c.z[l])};
     end
     return text;
   endfunction
 
+  function automatic int open_drops();
+    int count;
+    count = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      for (int s = 0; s < SEEDS; s++) count += drops_pending[w][s];
+    end
+    return count;
+  endfunction
+
   function automatic void clear_board();
     for (int s = 0; s < SEEDS; s++) begin
       expected[s].delete();
-      last_in[s]   = 1'b0;
-      done_seen[s] = 1'b0;
+      sent[s].delete();
+      for (int w = 0; w < WAYS; w++) drops_pending[w][s] = 0;
+      if (way_mask[s] != 0 && !$onehot(way_mask[s])) spread_seeds++;
+      way_mask[s]  = 0;
+      item_high[s] = -1;
     end
-    open_seeds  = 0;
-    open_cands  = 0;
-    latest_seed = -1;
+    open_cands = 0;
   endfunction
 
   // Counts projection layers where two inside hits share the best residual
@@ -206,69 +217,69 @@ module tb_project_bench
       for (int w = 0; w < WAYS; w++) begin
         if (in_valid[w] && in_ready[w]) begin
           int s;
+          int i;
           s = int'(in[w].seed_idx);
+          i = int'(in[w].item);
           if (accept_first < 0) accept_first = cycle;
           accept_last = cycle;
           accepts++;
-          check(!last_in[s] && way_of[s] == w, $sformatf(
-                "stimulus: seed %0d item on way %0d after its last item", s, w));
-          if (!in[w].none) begin
+          check(!sent[s].exists(i), $sformatf("stimulus: seed %0d item %0d sent twice", s, i));
+          sent[s][i]  = 1'b1;
+          way_mask[s] = way_mask[s] | (1 << w);
+          begin
             lst_cand_t c;
             if (project_triplet(CFG, tab, ENGINE, in[w], lists, c)) begin
-              expected[s].push_back(c);
+              expected[s][i] = c;
               open_cands++;
             end else begin
+              drops_pending[w][s]++;
               drops_expected++;
             end
             ties_seen += tie_count(in[w]);
-          end
-          if (in[w].last) begin
-            last_in[s] = 1'b1;
-            open_seeds++;
           end
         end
       end
       if (out_valid && out_ready) begin
         int s;
+        int i;
         s = int'(out.seed_idx);
+        i = int'(out.item);
         if (result_first < 0) result_first = cycle;
         else if (second_cand < 0) second_cand = cycle;
         result_last = cycle;
         results++;
-        if (s >= SEEDS || expected[s].size() == 0) begin
+        if (s >= SEEDS || !expected[s].exists(i)) begin
           check(1'b0, $sformatf("unexpected candidate %s", cand_text(out)));
         end else begin
           lst_cand_t want;
-          want = expected[s].pop_front();
+          want = expected[s][i];
+          expected[s].delete(i);
           open_cands--;
           check(out == want, $sformatf("candidate %s, expected %s", cand_text(out), cand_text(want)
                 ));
-          check(!done_seen[s], $sformatf("candidate of seed %0d after its completion", s));
           for (int l = 0; l < LAYERS; l++) found_layers += int'(out.mask[l]);
-          if (s < latest_seed && way_of[latest_seed] != way_of[s]) overtakes++;
-          if (s > latest_seed) latest_seed = s;
+          if (i < item_high[s]) reorders++;
+          if (i > item_high[s]) item_high[s] = i;
         end
         cands_seen++;
       end
+      for (int w = 0; w < WAYS; w++) begin
+        if (drop_valid[w]) begin
+          int s;
+          s = int'(drop_seed[w]);
+          check(s < SEEDS && drops_pending[w][s] > 0, $sformatf(
+                "drop of seed %0d out of way %0d, none expected there", s, w));
+          if (s < SEEDS && drops_pending[w][s] > 0) drops_pending[w][s]--;
+        end
+      end
+      check(int'(minhit_drop) == $countones(drop_valid), $sformatf(
+            "drop count %0d, %0d ways dropped", minhit_drop, $countones(drop_valid)));
       if (minhit_drop != '0) begin
         drops_seen += int'(minhit_drop);
         if (int'(minhit_drop) > drops_most) drops_most = int'(minhit_drop);
         if (result_first < 0) result_first = cycle;
         result_last = cycle;
         results += int'(minhit_drop);
-      end
-      if (seed_done) begin
-        int s;
-        s = int'(seed_done_idx);
-        // Its candidates must be out already, the one leaving now included
-        check(s < SEEDS && last_in[s] && !done_seen[s], $sformatf(
-              "completion of seed %0d before its last item or twice", s));
-        if (s < SEEDS) begin
-          check(expected[s].size() == 0, $sformatf(
-                "seed %0d completed with %0d candidates still to come", s, expected[s].size()));
-          if (last_in[s] && !done_seen[s]) open_seeds--;
-          done_seen[s] = 1'b1;
-        end
       end
     end
   end
@@ -340,11 +351,12 @@ module tb_project_bench
     tab.min_hits = 3'($urandom_range(7));
   endfunction
 
-  function automatic lst_trip_t random_trip(input int seed_idx, input bit last, input int phi_lo,
-                                            input int phi_hi);
+  function automatic lst_trip_t random_trip(input int seed_idx, input int item, input bit last,
+                                            input int phi_lo, input int phi_hi);
     lst_trip_t t;
     t = '0;
     t.seed_idx = cnt_t'(seed_idx);
+    t.item = item_t'(item);
     t.road = ROAD_W'($urandom_range(127));
     t.last = last;
     t.hit_s = lst_hit_t'({$urandom, $urandom});
@@ -365,51 +377,34 @@ module tb_project_bench
 
   typedef lst_trip_t trip_queue_t[$];
 
-  // Seed hits of one to five triplets, a closing item now and then, each
-  // on a random way. Two seed hits of a way take turns item by item, as the
-  // lanes merged into one way do.
+  // Seed hits of one to five triplets. Two seed hits take turns item by
+  // item, as lanes do, and each item goes to a random way.
   function automatic void add_seeds(ref trip_queue_t streams[WAYS], input int seeds,
                                     input int phi_lo, input int phi_hi);
     trip_queue_t items[SEEDS];
-    int          order[WAYS][$];
+    int          slot  [2];
+    int          next;
     for (int s = 0; s < seeds; s++) begin
       int count;
-      int w;
       count = $urandom_range(5, 1);
       for (int i = 0; i < count; i++) begin
-        items[s].push_back(random_trip(s, i == count - 1, phi_lo, phi_hi));
+        items[s].push_back(random_trip(s, i, i == count - 1, phi_lo, phi_hi));
       end
-      if ($urandom_range(5) == 0) begin
-        lst_trip_t closing;
-        items[s][items[s].size()-1].last = 1'b0;
-        closing = '0;
-        closing.seed_idx = cnt_t'(s);
-        closing.last = 1'b1;
-        closing.none = 1'b1;
-        items[s].push_back(closing);
-      end
-      w = $urandom_range(WAYS - 1);
-      way_of[s] = w;
-      order[w].push_back(s);
     end
-    for (int w = 0; w < WAYS; w++) begin
-      int slot[2];
-      int next;
-      slot = '{-1, -1};
-      next = 0;
-      forever begin
-        int k;
-        for (int j = 0; j < 2; j++) begin
-          if (slot[j] < 0 && next < order[w].size()) begin
-            slot[j] = order[w][next];
-            next++;
-          end
+    slot = '{-1, -1};
+    next = 0;
+    forever begin
+      int k;
+      for (int j = 0; j < 2; j++) begin
+        if (slot[j] < 0 && next < seeds) begin
+          slot[j] = next;
+          next++;
         end
-        if (slot[0] < 0 && slot[1] < 0) break;
-        k = (slot[0] < 0) ? 1 : (slot[1] < 0) ? 0 : int'($urandom_range(1));
-        streams[w].push_back(items[slot[k]].pop_front());
-        if (items[slot[k]].size() == 0) slot[k] = -1;
       end
+      if (slot[0] < 0 && slot[1] < 0) break;
+      k = (slot[0] < 0) ? 1 : (slot[1] < 0) ? 0 : int'($urandom_range(1));
+      streams[$urandom_range(WAYS-1)].push_back(items[slot[k]].pop_front());
+      if (items[slot[k]].size() == 0) slot[k] = -1;
     end
   endfunction
 
@@ -446,10 +441,10 @@ module tb_project_bench
     quiet = 0;
     while (quiet < 200) begin
       @(posedge clk);
-      quiet = (open_cands == 0 && open_seeds == 0) ? quiet + 1 : 0;
+      quiet = (open_cands == 0 && open_drops() == 0) ? quiet + 1 : 0;
     end
     check(open_cands == 0, $sformatf("%s: %0d candidates missing", phase, open_cands));
-    check(open_seeds == 0, $sformatf("%s: %0d completions missing", phase, open_seeds));
+    check(open_drops() == 0, $sformatf("%s: %0d drops missing", phase, open_drops()));
     check(drops_seen == drops_expected, $sformatf(
           "%s: %0d drops, %0d expected", phase, drops_seen, drops_expected));
     for (int r = 0; r < READERS; r++) begin
@@ -523,13 +518,12 @@ module tb_project_bench
     set_layers(layer_hits);
     for (int i = 0; i < count; i++) begin
       lst_trip_t t;
-      t = random_trip(i, 1'b1, 0, 10);
+      t = random_trip(i, 0, 1'b1, 0, 10);
       t.par = '0;
       t.par.phi0 = par_t'(4 * random_int(0, 2 * HITS - 1) + 1);
       if (lead_empty ? (i == 0) : (i >= WAYS && $urandom_range(7) == 0)) begin
         t.par.phi0 = par_t'(4 * EMPTY_BIN + 1);
       end
-      way_of[i] = i % WAYS;
       streams[i%WAYS].push_back(t);
     end
     valid_percent = 100;
@@ -573,9 +567,7 @@ module tb_project_bench
   endtask
 
   // Every triplet dropped: empty layers under a minimum of four hits. Seed
-  // hits of twelve triplets each, so that only one item in twelve carries a
-  // completion through the output stage, and every way takes one triplet a
-  // cycle.
+  // hits of twelve triplets each, and every way takes one triplet a cycle.
   task automatic full_rate_drops(input string phase, input int seeds);
     localparam int ITEMS = 12;
     trip_queue_t streams[WAYS];
@@ -590,9 +582,8 @@ module tb_project_bench
     tab.min_hits = 3'd4;
     set_layers(empty_layers);
     for (int s = 0; s < seeds; s++) begin
-      way_of[s] = s % WAYS;
       for (int i = 0; i < ITEMS; i++) begin
-        streams[s%WAYS].push_back(random_trip(s, i == ITEMS - 1, 0, 1000));
+        streams[(s+i)%WAYS].push_back(random_trip(s, i, i == ITEMS - 1, 0, 1000));
       end
     end
     valid_percent = 100;
@@ -633,7 +624,8 @@ module tb_project_bench
     tab = '0;
     drops_expected = 0;
     drops_seen = 0;
-    overtakes = 0;
+    reorders = 0;
+    spread_seeds = 0;
     clear_board();
     valid_percent = 70;
     ready_percent = 70;
@@ -692,10 +684,9 @@ module tb_project_bench
       set_layers(edge_hits);
       foreach (pbs[i]) begin
         lst_trip_t t;
-        t = random_trip(i, 1'b1, 0, 10);
+        t = random_trip(i, 0, 1'b1, 0, 10);
         t.par.curv = '0;
         t.par.phi0 = par_t'(100 + 4 * pbs[i] + int'($urandom_range(3)));
-        way_of[i] = i % WAYS;
         some[i%WAYS].push_back(t);
       end
       cands_before_edges = cands_seen;
@@ -740,11 +731,17 @@ module tb_project_bench
     join
     drain("flush");
 
-    $display("engine %0d, %0d ways: %0d candidates, %0d layer hits, %0d ties, %0d drops, %0d overtakes",
-             ENGINE, WAYS, cands_seen, found_layers, ties_seen, drops_seen, overtakes);
+    $display(
+        "engine %0d, %0d ways: %0d candidates, %0d layer hits, %0d ties, %0d drops, %0d reordered, %0d seed hits spread",
+        ENGINE, WAYS, cands_seen, found_layers, ties_seen, drops_seen, reorders, spread_seeds);
     check(ties_seen > 0, "no equal residuals were met");
     check(drops_seen > 0, "no candidate was dropped for too few hits");
-    check(WAYS == 1 || overtakes > 0, "no seed hit of one way overtook one of another");
+    // One way keeps the items of a seed hit in order, several may not
+    check(WAYS == 1 || (reorders > 0 && spread_seeds > 0), $sformatf(
+          "%0d candidates out after a higher item of their seed hit, %0d seed hits spread", reorders,
+          spread_seeds));
+    check(WAYS > 1 || reorders == 0, $sformatf(
+          "%0d candidates out after a higher item of their seed hit on one way", reorders));
     done = 1'b1;
   end
 
