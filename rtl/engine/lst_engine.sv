@@ -183,6 +183,8 @@ module lst_engine
   // SEED HIT TABLE
   logic         [          LANES-1:0] lane_held;  // the lane holds a slot for its seed hit
   logic         [          LANES-1:0][SLOT_W-1:0] lane_slot;
+  logic         [          LANES-1:0] lane_closing;  // gives up its slot this cycle
+  logic         [          LANES-1:0] lane_need;
   logic         [          LANES-1:0] lane_alloc;
   logic                               alloc_any;
   logic         [         SLOT_W-1:0] alloc_slot;
@@ -497,8 +499,9 @@ module lst_engine
     lane_next_d = lane_next;
     for (int d = 0; d < LANES; d++) begin
       int unsigned i;
-      i = (int'(lane_next) + d) % LANES;
-      if (lane_dealt[i]) lane_next_d = LANE_W'((i + 1) % LANES);
+      i = int'(lane_next) + d;
+      if (i >= LANES) i -= LANES;
+      if (lane_dealt[i]) lane_next_d = (i + 1 == LANES) ? '0 : LANE_W'(i + 1);
     end
   end
 
@@ -535,8 +538,16 @@ module lst_engine
   // the closing item or marker. The slot counts the seed hit's items inside
   // projection, from the deal to the candidate handshake out of lst_project
   // or the minimum-hit drop, and leave events find it by seed index. A lane
-  // without a slot stalls; one slot is handed out a cycle.
+  // without a slot stalls. One slot is handed out a cycle, to a lane without
+  // one or to a lane that closes its seed hit in that cycle, so that a lane
+  // can go on with its next seed hit without a gap.
   assign slot_free = ~slot_busy;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane_closing
+    assign lane_closing[i] = lane_take[i] && lane_out[i].last;
+  end
+
+  assign lane_need = (~lane_held | lane_closing) & {LANES{alloc_any}};
 
   always_comb begin
     alloc_slot = '0;
@@ -558,12 +569,12 @@ module lst_engine
     ) u_alloc_arb (
         .clk  (clk),
         .rst_n(rst_n),
-        .req  (~lane_held & {LANES{alloc_any}}),
+        .req  (lane_need),
         .take (alloc_any),
         .grant(lane_alloc)
     );
   end else begin : g_alloc_single
-    assign lane_alloc = ~lane_held & {LANES{alloc_any}};
+    assign lane_alloc = lane_need;
   end
 
   assign cand_take = project_out_valid && project_out_ready;
@@ -632,7 +643,7 @@ module lst_engine
         if (lane_take[i]) begin
           slot_named[lane_slot[i]] <= 1'b1;
           slot_seed[lane_slot[i]]  <= lane_out[i].seed_idx;
-          if (lane_out[i].last) lane_held[i] <= 1'b0;
+          if (lane_closing[i]) lane_held[i] <= 1'b0;
         end
         if (lane_alloc[i]) begin
           lane_held[i] <= 1'b1;

@@ -195,7 +195,8 @@ module tb_engine_bench
   // MODEL
   // Brute force over every road of the map for every seed hit, without
   // shifting, then the triplet and projection rules. Candidates are kept
-  // per seed hit, because lanes finish seed hits out of order.
+  // per seed hit, because lanes finish seed hits out of order, and carry
+  // the number of their item among the seed hit's passing triplets.
   typedef lst_cand_t cand_list_t[$];
 
   typedef struct {
@@ -206,6 +207,7 @@ module tb_engine_bench
     int         halts;
     int         noroad;
     int         drops;
+    int         trunc_low;  // lowest seed hit past the item limit, -1 for none
   } event_model_t;
 
   function automatic void model_event(output event_model_t m);
@@ -218,17 +220,20 @@ module tb_engine_bench
     m.halts  = 0;
     m.noroad = 0;
     m.drops  = 0;
+    m.trunc_low = -1;
     foreach (seed_list[s]) begin
       lst_hit_t seed;
       int base_x;
       int base_y;
       int fired[$];
+      int items;
       seed   = seed_list[s];
       base_x = align_base(tab_shadow.align[0], int'(seed.bin));
       base_y = align_base(tab_shadow.align[1], int'(seed.bin));
       for (int r = 0; r < int'(CFG.road_count); r++) begin
         if (road_fires(CFG, tab_shadow, r, base_x, base_y, lists[0], lists[1])) fired.push_back(r);
       end
+      items = 0;
       if (fired.size() == 0) m.noroad++;
       else m.halts += fired.size() - 1;
       m.noroad_seed[s] = (fired.size() == 0);
@@ -246,7 +251,11 @@ module tb_engine_bench
           lst_cand_t c;
           bit kept;
           kept = 1'b0;
-          if (!trips[t].none) begin
+          // Items past the limit are dropped in the lane
+          if (!trips[t].none && items == ITEM_LIMIT && m.trunc_low < 0) m.trunc_low = s;
+          if (!trips[t].none && items < ITEM_LIMIT) begin
+            trips[t].item = item_t'(items);
+            items++;
             kept = project_triplet(CFG, tab_shadow, ENGINE, trips[t],
                                    '{lists[2], lists[3], lists[4]}, c);
             if (kept) begin
@@ -279,6 +288,9 @@ module tb_engine_bench
   int take_order_errors;
   int reordered;  // candidates out after one of a later seed hit, all events
   int proj_items;  // items into projection, this event
+  int seed_ways[HITS];  // ways each seed hit's items entered, this event
+  int spread_seeds;  // seed hits whose items entered more than one way, all events
+  int slot_waits;  // lane cycles with an item and no slot, all events
   int sum_seeds;  // full-speed events
   int sum_loop;
   int sum_items;
@@ -305,6 +317,13 @@ module tb_engine_bench
       if (out_valid && out.kind == ITEM_END) end_offered = 1'b1;
       if (ev_cut && cut_cycle < 0) cut_cycle = cycle;
       proj_items += $countones(u_dut.trip_valid & u_dut.trip_ready);
+      for (int w = 0; w < WAYS; w++) begin
+        if (u_dut.merge_valid[w] && u_dut.merge_ready[w]
+            && int'(u_dut.merge[w].seed_idx) < HITS) begin
+          seed_ways[int'(u_dut.merge[w].seed_idx)] |= 1 << w;
+        end
+      end
+      slot_waits += $countones(u_dut.lane_out_valid & ~u_dut.lane_held);
       if (out_valid && out_ready) begin
         items.push_back(out);
         item_cycle.push_back(cycle);
@@ -422,6 +441,10 @@ module tb_engine_bench
     items.delete();
     item_cycle.delete();
     foreach (take_cycle[s]) take_cycle[s] = -1;
+    foreach (seed_ways[s]) begin
+      if (seed_ways[s] != 0 && !$onehot(seed_ways[s])) spread_seeds++;
+      seed_ways[s] = 0;
+    end
     cut_cycle = -1;
     first_read = -1;
     last_read = -1;
@@ -477,8 +500,9 @@ module tb_engine_bench
 
   function automatic string cand_text(input lst_cand_t c);
     return $sformatf(
-        "seed %0d road %0d ka %0d kb %0d kc %0d mask %06b ids %p",
+        "seed %0d item %0d road %0d ka %0d kb %0d kc %0d mask %06b ids %p",
         c.seed_idx,
+        c.item,
         c.road,
         c.ka,
         c.kb,
@@ -488,35 +512,49 @@ module tb_engine_bench
     );
   endfunction
 
-  // Each candidate out must be the next one of its seed hit in the model's
-  // order. Returns how many of each seed hit's candidates came out.
+  // Each candidate out must be one of its seed hit's in the model, item
+  // number included, and with one way the next one in the model's order.
+  // Returns how many of each seed hit's candidates came out.
   function automatic void match_seeds(input string name, input event_model_t m,
                                       output int out_count[HITS]);
     int later;
-    foreach (out_count[s]) out_count[s] = 0;
+    bit used[HITS][$];
+    foreach (out_count[s]) begin
+      out_count[s] = 0;
+      used[s].delete();
+      foreach (m.per_seed[s][k]) used[s].push_back(1'b0);
+    end
     later = -1;
     for (int i = 1; i + 1 < items.size(); i++) begin
       lst_cand_t c;
       int s;
+      int found;
+      int first;
       c = items[i].cand;
       s = int'(c.seed_idx);
       check(items[i].kind == ITEM_CAND, $sformatf("%s: item %0d is not a candidate", name, i));
-      if (s >= HITS || out_count[s] >= m.per_seed[s].size()) begin
+      found = -1;
+      first = -1;
+      if (s < HITS) begin
+        foreach (m.per_seed[s][k]) begin
+          if (!used[s][k] && first < 0) first = k;
+          if (!used[s][k] && found < 0 && c == m.per_seed[s][k]) found = k;
+        end
+      end
+      if (found < 0) begin
         check(1'b0, $sformatf("%s: candidate %0d not in the model: %s", name, i, cand_text(c)));
+        if (first >= 0) begin
+          $display("%s %s: next of seed %0d in the model: %s", who, name, s, cand_text(
+                   m.per_seed[s][first]));
+        end
         continue;
       end
-      check(c == m.per_seed[s][out_count[s]], $sformatf(
-            "%s: candidate %0d of seed %0d is %s, expected %s",
-            name,
-            out_count[s],
-            s,
-            cand_text(
-                c
-            ),
-            cand_text(
-                m.per_seed[s][out_count[s]]
-            )
-            ));
+      if (WAYS == 1) begin
+        check(found == first, $sformatf(
+              "%s: seed %0d item %0d out before item %0d on one way", name, s, c.item,
+              m.per_seed[s][first].item));
+      end
+      used[s][found] = 1'b1;
       out_count[s]++;
       if (s < later) reordered++;
       if (s > later) later = s;
@@ -547,16 +585,20 @@ module tb_engine_bench
   // A rate event reseeds the stimulus, so that the benches of one engine
   // with different numbers of ways see the same event
   task automatic full_event(input string name, input int seeds, input int layer_hits,
-                            input bit rate = 1'b0, input int rate_seed = 0);
+                            input bit rate = 1'b0, input int rate_seed = 0,
+                            input bit item_limit = 1'b0);
     event_model_t m;
     lst_mark_t mark;
     int n;
+    int prefix;
     int out_count[HITS];
     if (rate) process::self().srandom(rate_seed);
     random_tab();
     if (rate) tab_shadow.rz.tol = '1;
     load_event(seeds, layer_hits);
+    if (item_limit) load_item_limit();
     model_event(m);
+    prefix = (m.trunc_low >= 0) ? m.trunc_low : seeds;
     start_event(1'b0, 1'b0, 1'b1);
     wait_done(name);
     check_frame(name);
@@ -568,8 +610,13 @@ module tb_engine_bench
             "%s: seed %0d has %0d of %0d candidates", name, s, out_count[s], m.per_seed[s].size()));
     end
     mark = items[items.size()-1].mark;
-    check(int'(mark.prefix[ENGINE]) == seeds, $sformatf("%s: prefix %0d", name, mark.prefix[ENGINE]
-          ));
+    check(int'(mark.prefix[ENGINE]) == prefix, $sformatf(
+          "%s: prefix %0d, expected %0d", name, mark.prefix[ENGINE], prefix));
+    check(mark.flags.item_trunc == (m.trunc_low >= 0), $sformatf(
+          "%s: item truncation flag %0d, first seed hit past the limit %0d", name,
+          mark.flags.item_trunc, m.trunc_low));
+    check(item_limit == (m.trunc_low >= 0), $sformatf(
+          "%s: first seed hit past the item limit %0d", name, m.trunc_low));
     check(mark.prefix[!ENGINE] == '0 && mark.seeds[!ENGINE] == '0, $sformatf(
           "%s: other engine's fields", name));
     check(int'(mark.seeds[ENGINE]) == seeds, $sformatf("%s: seeds %0d", name, mark.seeds[ENGINE]));
@@ -592,6 +639,44 @@ module tb_engine_bench
       sum_cycles += end_cycle - first_read;
     end
   endtask
+
+  // Three seed hits and one road. The road of seed hits 1 and 2 reads one
+  // bin of 40 hits in each of X and Y, 1,600 triplets that all pass, so
+  // both pass the item limit. Seed hit 0 reads two hits in each.
+  function automatic void load_item_limit();
+    int seed_bins[3];
+    seed_bins = '{200, 150, 150};
+    foreach (tab_shadow.map[e]) begin
+      tab_shadow.map[e].pos_en = 1'b0;
+      tab_shadow.map[e].neg_en = 1'b0;
+    end
+    tab_shadow.map[0] = '{pos_en: 1'b1, neg_en: 1'b0, first_x: POS_W'(10), first_y: POS_W'(10),
+                          mask_x: 4'd1, mask_y: 4'd1};
+    tab_shadow.rz.tol = '1;
+    for (int k = 0; k < 2; k++) begin
+      lists[k].delete();
+      bitmap[k] = '0;
+      foreach (seed_bins[s]) begin
+        int bin;
+        bin = int'(road_first_bin(CFG, tab_shadow, 0, k, align_base(tab_shadow.align[k],
+                                                                   seed_bins[s])));
+        if (s < 2) begin
+          for (int i = 0; i < ((s == 0) ? 2 : 40); i++) begin
+            lists[k].push_back(make_hit(lists[k].size(), bin, layer_index(ENGINE, k)));
+          end
+        end
+      end
+      totals[k] = lists[k].size();
+      for (int i = 0; i < HITS; i++) hits[k][i] = (i < lists[k].size()) ? lists[k][i] : '0;
+      foreach (lists[k][i]) bitmap[k][lists[k][i].bin] = 1'b1;
+    end
+    seed_list.delete();
+    foreach (seed_bins[s]) begin
+      seed_list.push_back(make_hit(s, seed_bins[s], layer_index(ENGINE, 2)));
+      seed_hits[s] = seed_list[s];
+    end
+    seed_count = cnt_t'(3);
+  endfunction
 
   // Cut after the given number of cycles. Each seed hit's candidates out
   // before the END must lead the model's list for that seed hit, and every
@@ -745,6 +830,9 @@ module tb_engine_bench
     bitmap = '0;
     tag = 0;
     reordered = 0;
+    spread_seeds = 0;
+    slot_waits = 0;
+    foreach (seed_ways[s]) seed_ways[s] = 0;
     ready_percent = 70;
     latency_min = 1;
     latency_max = 6;
@@ -771,6 +859,8 @@ module tb_engine_bench
     full_event("after_cut", 30, 60);
     cut_in_start("cut_in_start");
     full_event("after_cut_in_start", 30, 60);
+    full_event("item_limit", 3, 40, 1'b0, 0, 1'b1);
+    full_event("after_item_limit", 30, 60);
 
     // A forced table load between events
     tab_shadow_version = tab_shadow_version + 1'b1;
@@ -795,14 +885,22 @@ module tb_engine_bench
       full_event($sformatf("rate_%0d", i), 64, 48, 1'b1, 1000 * run_seed + i);
     end
 
-    // Lanes finishing out of seed order must have been seen
+    // Lanes finishing out of seed order must have been seen, and with
+    // several ways a seed hit's items spread over them
+    foreach (seed_ways[s]) begin
+      if (seed_ways[s] != 0 && !$onehot(seed_ways[s])) spread_seeds++;
+      seed_ways[s] = 0;
+    end
     check(LANES == 1 || reordered > 0, "no candidate left out of seed order");
+    check(WAYS == 1 || spread_seeds > 0, "no seed hit had its items in more than one way");
     for (int r = 0; r < READERS; r++) begin
       $display("%s reader %0d: %0d requests, %0d hits", who, r, store_requests[r],
                store_served[r]);
       check(store_requests[r] > 0, $sformatf("reader %0d was never used", r));
     end
     $display("%s: %0d candidates out after one of a later seed hit", who, reordered);
+    $display("%s: %0d seed hits spread over several ways, %0d lane cycles waiting for a slot", who,
+             spread_seeds, slot_waits);
     $display("%s rate: %0d seed hits in %0d loop cycles, %0d items projected in %0d event cycles",
              who, sum_seeds, sum_loop, sum_items, sum_cycles);
     done = 1'b1;
