@@ -35,9 +35,9 @@ module lst_project_layout
     input  logic      out_ready,
     output lst_cand_t out,
 
-    output logic seed_done,
-    output cnt_t seed_done_idx,
-    output drop_count_t minhit_drop
+    output logic        [WAYS-1:0] drop_valid,
+    output cnt_t        [WAYS-1:0] drop_seed,
+    output drop_count_t            minhit_drop
 );
 
   lst_eng_tab_t                          tab;
@@ -79,8 +79,8 @@ module lst_project_layout
       .out_valid    (out_valid),
       .out_ready    (out_ready),
       .out          (out),
-      .seed_done    (seed_done),
-      .seed_done_idx(seed_done_idx),
+      .drop_valid   (drop_valid),
+      .drop_seed    (drop_seed),
       .minhit_drop  (minhit_drop)
   );
 

@@ -33,9 +33,7 @@ module lst_project_way_layout
     output logic      out_valid,
     input  logic      out_ready,
     output lst_cand_t out,
-    output logic      out_cand,
-    output logic      out_drop,
-    output logic      out_last
+    output logic      out_drop
 );
 
   lst_eng_tab_t                          tab;
@@ -77,9 +75,7 @@ module lst_project_way_layout
       .out_valid   (out_valid),
       .out_ready   (out_ready),
       .out         (out),
-      .out_cand    (out_cand),
-      .out_drop    (out_drop),
-      .out_last    (out_last)
+      .out_drop    (out_drop)
   );
 
 endmodule
