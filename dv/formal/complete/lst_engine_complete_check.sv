@@ -34,7 +34,7 @@ module lst_engine_complete_check
     input logic [ CFG.proj_ways-1:0][          2:0] proj_rsp_valid,
     input logic [ CFG.proj_ways-1:0][          2:0] proj_rsp_ready,
     input logic                                     project_out_valid,
-    input logic                                     seed_done,
+    input logic                                     settle_valid,
     input logic                                     project_out_ready,
     input logic                                     cand_pop,
     input logic                                     out_valid,
@@ -80,7 +80,7 @@ module lst_engine_complete_check
       || ((xy_req_valid & xy_req_ready) != '0) || ((xy_rsp_valid & xy_rsp_ready) != '0)
       || ((par_valid & par_ready) != '0) || ((trip_valid & trip_ready) != '0) || (way_moves != '0)
       || ((proj_req_valid & proj_req_ready) != '0) || ((proj_rsp_valid & proj_rsp_ready) != '0)
-      || ((project_out_valid || seed_done) && project_out_ready)
+      || ((project_out_valid || settle_valid) && project_out_ready)
       || cand_pop || (out_valid && out_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin

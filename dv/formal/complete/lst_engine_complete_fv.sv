@@ -475,7 +475,7 @@ module lst_engine_complete_fv
       || ((u_engine.par_valid & u_engine.par_ready) != '0)
       || ((u_engine.trip_valid & u_engine.trip_ready) != '0) || (way_moves != '0)
       || ((proj_req_valid & proj_req_ready) != '0) || ((proj_rsp_valid & proj_rsp_ready) != '0)
-      || ((u_engine.project_out_valid || u_engine.seed_done) && u_engine.project_out_ready)
+      || ((u_engine.project_out_valid || u_engine.settle_valid) && u_engine.project_out_ready)
       || u_engine.cand_pop || (out_valid && out_ready);
 
   always_ff @(posedge clk) begin

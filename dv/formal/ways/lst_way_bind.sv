@@ -1,2 +1,5 @@
-// Way binding checker bound into every engine.
-bind lst_engine lst_way_check #(.CFG(CFG)) u_way_check (.*);
+// Item deal and completion checker bound into every engine.
+bind lst_engine lst_way_check #(
+    .CFG   (CFG),
+    .ENGINE(ENGINE)
+) u_way_check (.*);
