@@ -259,7 +259,7 @@ module lst_way_check
         || (lane_out[i].seed_idx == open_seed[i]);
     assign lane_owner[i] = !lane_offer[i] || ((!owner_valid || (owner == LANE_W'(i)))
         && !closed && ((lane_offer & ~(LANES'(1) << i)) == '0));
-    assign lane_number[i] = !lane_offer[i] || numbered(lane_out[i], made_base);
+    assign lane_number[i] = !lane_offer[i] || flush || numbered(lane_out[i], made_base);
   end
 
   // A proof with the lanes cut free assumes these instead (a_lane_*)
