@@ -5,8 +5,9 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -16,6 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 LINE_COLUMNS = draw.LINE_COLUMNS
 MAX_WAIVERS = 2
 LIVE_ROWS = 30
+TIMES_LOCK = threading.Lock()
 RESULT_LINE = re.compile(r"^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$", re.MULTILINE)
 
 
@@ -91,11 +93,17 @@ def environment(args):
     return env
 
 
-def run_test(work, test, args):
+def test_folder(tree, test):
+    name = test.partition("/")[0]
+    return tree / ("dv/tb" if name == "top" else f"dv/unit/{name}")
+
+
+def run_test(work, test, args, times, run_jobs=1):
     """Build and run one test the way the Makefile's test target does.
-    Returns (verdict, detail) with verdict pass, fail, timeout or unbuilt."""
+    Returns (verdict, detail) with verdict pass, fail, timeout or unbuilt,
+    and adds the CPU seconds of each step to times."""
     name, _, only = test.partition("/")
-    test_dir = work / ("dv/tb" if name == "top" else f"dv/unit/{name}")
+    test_dir = test_folder(work, test)
     if not (test_dir / "files.f").is_file():
         return "unbuilt", f"no test {test_dir.relative_to(work)}"
     out = work / "test"
@@ -106,13 +114,20 @@ def run_test(work, test, args):
     build = [
         "verilator", "--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial",
         "unique", "-Wno-fatal", "-j",
-        str(args.vjobs), "-Mdir",
-        str(out / "obj"), "-o", "sim", "-F",
-        str(test_dir / "files.f"), "--top-module", f"tb_{name}"
+        str(args.vjobs), "-Mdir", "test/obj", "-o", "sim", "-F",
+        str((test_dir / "files.f").relative_to(work)), "--top-module", f"tb_{name}"
     ]
+
+    # The build runs inside the copy with relative paths, because the source
+    # paths end up in the generated C++ and would otherwise differ in every
+    # copy. Verilator also joins its output into one file per build job, so
+    # it is kept apart. A mutant then compiles only the files that its fault
+    # changes and takes the others from the baseline's entries in the cache.
+    if args.ccache:
+        build += ["--output-groups", "0"]
     with open(out / "build.log", "w") as log:
-        if subprocess.run(build, stdout=log, stderr=subprocess.STDOUT,
-                          env=environment(args)).returncode:
+        if timed(times, "build", build, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                 env=environment(args)):
             error = re.search(r"^%Error.*$", (out / "build.log").read_text(errors="replace"),
                               re.MULTILINE)
             return "unbuilt", f"{error.group(0) if error else 'build failed'}, {out / 'build.log'}"
@@ -141,10 +156,10 @@ def run_test(work, test, args):
             (test_dir / "runs").write_text("".join(f"{' '.join([run] + plusargs)}\n"
                                                    for run, plusargs in runs))
         with open(out / "prep.log", "w") as log:
-            if subprocess.run([str(prep), str(out)], stdout=log, stderr=subprocess.STDOUT).returncode:
+            if timed(times, "prep", [str(prep), str(out)], stdout=log, stderr=subprocess.STDOUT):
                 return "unbuilt", f"prep failed, {out / 'prep.log'}"
 
-    for run, plusargs in runs:
+    def run_one(run, plusargs):
         command = [
             "timeout",
             str(args.timeout), "obj/sim", "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
@@ -152,13 +167,38 @@ def run_test(work, test, args):
         ] + plusargs
         log_path = out / f"{run}.log"
         with open(log_path, "w") as log:
-            code = subprocess.run(command, cwd=out, stdout=log, stderr=subprocess.STDOUT).returncode
+            code = timed(times, "run", command, cwd=out, stdout=log, stderr=subprocess.STDOUT)
         text = log_path.read_text(errors="replace")
         if code == 124:
             return "timeout", f"{run}: no result within {args.timeout} s, {log_path}"
         if code or not RESULT_LINE.search(text):
             return "fail", f"{run}: {failure(text, code)}, {log_path}"
-    return "pass", f"{len(runs)} runs"
+        return "pass", ""
+
+    # A baseline makes every run, side by side. A mutant runs one at a time
+    # and stops at its first run that does not pass, which spends the least
+    # CPU on rows that are killed early.
+    if run_jobs > 1:
+        with ThreadPoolExecutor(max_workers=run_jobs) as pool:
+            verdicts = list(pool.map(lambda run: run_one(*run), runs))
+    else:
+        verdicts = []
+        for run in runs:
+            verdicts.append(run_one(*run))
+            if verdicts[-1][0] != "pass":
+                break
+    return next((v for v in verdicts if v[0] != "pass"), ("pass", f"{len(runs)} runs"))
+
+
+def timed(times, kind, command, **named):
+    """Runs command and adds its CPU seconds, with those of every process
+    it waited for, to times[kind]. Returns the exit code."""
+    process = subprocess.Popen(command, **named)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    with TIMES_LOCK:
+        times[kind] += usage.ru_utime + usage.ru_stime
+    return process.returncode
 
 
 def failure(text, code):
@@ -184,7 +224,7 @@ def module_of(path):
     return match.group(1) if match else None
 
 
-def prove_equivalent(work, path, args):
+def prove_equivalent(work, path, args, times):
     """eqy on the module of the changed file, original against mutant, at
     the default configuration. Returns (proved, detail)."""
     if not shutil.which("eqy"):
@@ -203,13 +243,13 @@ def prove_equivalent(work, path, args):
     config.write_text("\n".join(design + ["[strategy sat]", "use sat", "depth 10", ""]))
     log = config.with_suffix(".log")
     with open(log, "w") as out:
-        code = subprocess.run(
-            ["timeout", str(args.eqy_timeout), "eqy", "-f", "-j",
-             str(args.eqy_jobs), config.name],
-            cwd=config.parent,
-            stdout=out,
-            stderr=subprocess.STDOUT,
-            env=dict(os.environ, TMPDIR="/tmp")).returncode
+        code = timed(times, "eqy",
+                     ["timeout", str(args.eqy_timeout), "eqy", "-f", "-j",
+                      str(args.eqy_jobs), config.name],
+                     cwd=config.parent,
+                     stdout=out,
+                     stderr=subprocess.STDOUT,
+                     env=dict(os.environ, TMPDIR="/tmp"))
     text = log.read_text(errors="replace")
     if code == 0 and "Successfully proved designs equivalent" in text:
         return True, f"eqy proved {module} equivalent, {log}"
@@ -228,23 +268,42 @@ def baseline(test, args):
     work = baseline_dir(test, args)
     start = time.time()
     make_copy(args.root, work)
-    verdict, detail = run_test(work, test, args)
+    times = {"build": 0.0, "prep": 0.0, "run": 0.0}
+    verdict, detail = run_test(work, test, args, times, run_jobs=args.vjobs)
     clean(work)
-    return test, verdict, detail, time.time() - start
+    return test, verdict, detail, time.time() - start, times
+
+
+def source_bytes(files, seen=None):
+    """Bytes of the sources a Verilator file list names, nested lists included."""
+    seen = set() if seen is None else seen
+    if files in seen or not files.is_file():
+        return 0
+    seen.add(files)
+    total = 0
+    words = files.read_text().split()
+    for index, word in enumerate(words):
+        if word in ("-F", "-f") and index + 1 < len(words):
+            total += source_bytes((files.parent / words[index + 1]).resolve(), seen)
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] not in ("-F", "-f")):
+            path = files.parent / word
+            total += path.stat().st_size if path.is_file() else 0
+    return total
 
 
 def mutant(row, drawn, args, base):
+    """Applies and runs one row. base is the finished baseline of its test."""
     start = time.time()
     where = f"{row['file']}:{row['line']}"
     try:
         path, number, note = place(args.root, row, drawn)
     except Unplaced as problem:
-        return row, where, problem.outcome, problem.detail, 0.0
+        return row, where, problem.outcome, problem.detail, 0.0, {}
     where = f"{path}:{number}"
 
-    _, test_verdict, test_detail, _ = base[row["test"]].result()
+    _, test_verdict, test_detail, _, _ = base
     if test_verdict != "pass":
-        return row, where, "no baseline", f"{row['test']} fails unchanged: {test_detail}", 0.0
+        return row, where, "no baseline", f"{row['test']} fails unchanged: {test_detail}", 0.0, {}
 
     work = args.build / row["id"]
     make_copy(args.root, work)
@@ -255,13 +314,14 @@ def mutant(row, drawn, args, base):
         shutil.copytree(base_out, work / "test", ignore=shutil.ignore_patterns("obj", "*.log"))
     apply_fault(work, path, number, row)
 
-    verdict, detail = run_test(work, row["test"], args)
+    times = {"build": 0.0, "prep": 0.0, "run": 0.0, "eqy": 0.0}
+    verdict, detail = run_test(work, row["test"], args, times)
     clean(work)
     if verdict == "fail":
         outcome = "killed"
     elif verdict == "pass":
         # Every survivor goes to eqy, and a waiver counts only where it fails
-        proved, proof = prove_equivalent(work, path, args)
+        proved, proof = prove_equivalent(work, path, args, times)
         if proved:
             outcome, detail = "equivalent", proof
         elif row["waiver"]:
@@ -277,7 +337,61 @@ def mutant(row, drawn, args, base):
         outcome = "build error"
     if note:
         detail = f"{detail}; {note}"
-    return row, where, outcome, detail, time.time() - start
+    return row, where, outcome, detail, time.time() - start, times
+
+
+def cpu(times):
+    return "  ".join(f"{kind} {seconds:.0f} s" for kind, seconds in times.items() if seconds)
+
+
+def run_all(rows, tests, drawn, args, width):
+    """Runs the baselines and then the rows, each in a free thread, the
+    most costly first. A baseline is ranked by the size of its sources and
+    its number of rows, and a row by its baseline's time, so that the rows
+    of the slowest tests start first and the short ones fill the tail. A
+    row with a waiver is expected to survive and wait for eqy, so its
+    ranking adds the eqy time limit. Rows start as soon as their baseline is
+    done. Returns the row results in table order."""
+    rows_of = {test: [row for row in rows if row["test"] == test] for test in tests}
+    ready = []
+    order = 0
+    for test in tests:
+        rank = source_bytes(test_folder(args.root, test) / "files.f") * (1 + len(rows_of[test]))
+        ready.append((rank, order, baseline, (test, args)))
+        order += 1
+    results = {}
+    running = {}
+    spent = {"build": 0.0, "prep": 0.0, "run": 0.0, "eqy": 0.0}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        while ready or running:
+            ready.sort(key=lambda job: (-job[0], job[1]))
+            while ready and len(running) < args.jobs:
+                _, _, job, job_args = ready.pop(0)
+                running[pool.submit(job, *job_args)] = job
+            done, _ = wait(running, return_when=FIRST_COMPLETED)
+            for future in done:
+                job = running.pop(future)
+                if job is baseline:
+                    test, verdict, detail, seconds, times = result = future.result()
+                    for kind in times:
+                        spent[kind] += times[kind]
+                    print(f"{'base':6}{verdict:13}{test:{width}}  {seconds:4.0f} s  {detail}  "
+                          f"(CPU {cpu(times)})",
+                          flush=True)
+                    for row in rows_of[test]:
+                        rank = seconds + (args.eqy_timeout if row["waiver"] else 0)
+                        ready.append((rank, order, mutant, (row, drawn.get(row["id"]), args, result)))
+                        order += 1
+                    continue
+                row, where, outcome, detail, seconds, times = future.result()
+                for kind in times:
+                    spent[kind] += times[kind]
+                results[row["id"]] = (row, where, outcome, detail)
+                print(f"{row['id']:6}{outcome:13}{row['test']:{width}}  {seconds:4.0f} s  {where}  "
+                      f"{detail}" + (f"  (CPU {cpu(times)})" if times else ""),
+                      flush=True)
+    print(f"\nCPU of baselines and rows: {cpu(spent)}")
+    return [results[row["id"]] for row in rows]
 
 
 def tally(results):
@@ -325,23 +439,10 @@ def main():
         print(f"table: {waivers} waivers, at most {MAX_WAIVERS} allowed")
         failed += 1
 
-    # Every test first passes unchanged, or its rows prove nothing. Rows
-    # start as soon as their baseline is done.
+    # Every test first passes unchanged, or its rows prove nothing
     tests = sorted({row["test"] for row in rows})
     width = max([len(test) for test in tests] + [8])
-    results = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = {test: pool.submit(baseline, test, args) for test in tests}
-        pending = [pool.submit(mutant, row, drawn.get(row["id"]), args, base) for row in rows]
-        for test in tests:
-            _, verdict, detail, seconds = base[test].result()
-            print(f"{'base':6}{verdict:13}{test:{width}}  {seconds:4.0f} s  {detail}", flush=True)
-        for future in pending:
-            row, where, outcome, detail, seconds = future.result()
-            results.append((row, where, outcome, detail))
-            print(f"{row['id']:6}{outcome:13}{row['test']:{width}}  {seconds:4.0f} s  {where}  "
-                  f"{detail}",
-                  flush=True)
+    results = run_all(rows, tests, drawn, args, width)
 
     # SUMMARY
     dropped = [r for r in results if r[2] in DROPPED]
