@@ -33,15 +33,24 @@ OTHER_BUILDS := $(filter-out default,$(BUILDS))
 # Every folder with a files.f is one testbench, top module tb_<name>. The
 # top-level testbench in dv/tb is named top, and that of another build in
 # dv/tb/<build> top_<build>.
+# The top-level testbenches come first, because with make -j the order of
+# the list is the order in which the builds start, and theirs are the longest.
 UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 TOP_TESTS  := $(if $(wildcard dv/tb/files.f),top) \
   $(foreach b,$(OTHER_BUILDS),$(if $(wildcard dv/tb/$b/files.f),top_$b))
-TESTS      := $(UNIT_TESTS) $(TOP_TESTS)
+TESTS      := $(TOP_TESTS) $(UNIT_TESTS)
 test_dir    = $(if $(filter top,$1),dv/tb,$(if $(filter $(TOP_TESTS),$1),dv/tb/$(1:top_%=%),dv/unit/$1))
 
 SBY_FILES  := $(wildcard dv/formal/*/*.sby)
 
-.PHONY: all lint elab test formal mutants summary clean FORCE
+# Every Verilator build compiles through ccache when it is installed, with
+# the cache in the build folder. The test builds then share the compiled
+# run-time library, and each mutant takes the files that its fault leaves
+# unchanged from its baseline.
+CCACHE    ?= $(shell command -v ccache)
+objcache   = $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache)
+
+.PHONY: all lint elab test formal formal-first mutants summary clean FORCE
 
 all: lint elab test
 
@@ -63,8 +72,7 @@ lint-%: FORCE
 # Every latch is unintended here. check -assert fails on combinational loops
 # and multiple drivers. read_slang drives an undriven net with x through a
 # buffer, which check takes for a driver, so such buffers are made visible
-# and their nets listed in the log. The builds run one after another
-# (about 80 s and 1.4 GB each).
+# and their nets listed in the log. A build takes about 80 s and 1.4 GB.
 ELAB_SCRIPT = read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP) -G CFG=lst_pkg::$(CFG_$1); \
   hierarchy -check -top $(TOP); \
   proc; \
@@ -90,7 +98,10 @@ elab-%: FORCE
 # file is called first with the build folder as its argument. Runs start
 # in the build folder, up to RUNJOBS at a time, and get the repository root
 # as +root. With coverage among the goals the same builds and runs also
-# collect coverage (see dv/cover/coverage.mk).
+# collect coverage (see dv/cover/coverage.mk). The runs start in order
+# of the size of the case folder that prep made for them (+dir, or the run's
+# name), largest first, so that the longest runs do not form the tail; the
+# results keep the order of the runs file.
 TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix /results,$(TESTS)))
 
 # Runs whose budget and target figures the summary prints
@@ -128,7 +139,7 @@ $(BUILD)/test/%/results: FORCE
 	if [ -f $$dir/runs ]; then grep -Ev '^\s*(#|$$)' $$dir/runs > $$out/runs; \
 	else echo "$*" > $$out/runs; fi; \
 	ok=1; \
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	$(objcache) $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
 	  $(cov_build) -j $(VJOBS) -Mdir $$out/obj -o sim -F $$dir/files.f $(call cov_binds,$*) \
 	  --top-module tb_$* \
 	  > $$out/build.log 2>&1 || { ok=0; touch $$out/build.failed; \
@@ -136,6 +147,11 @@ $(BUILD)/test/%/results: FORCE
 	if [ $$ok = 1 ] && [ -x $$dir/prep ]; then \
 	  PYTHONDONTWRITEBYTECODE=1 $$dir/prep $$out > $$out/prep.log 2>&1 || { ok=0; echo "$*: prep failed, see $$out/prep.log"; }; \
 	fi; \
+	while read -r run args; do \
+	  folder=$$run; for arg in $$args; do case $$arg in +dir=*) folder=$${arg#+dir=};; esac; done; \
+	  size=$$(du -sk $$out/$$folder 2>/dev/null | cut -f1); \
+	  echo "$${size:-0} $$run $$args"; \
+	done < $$out/runs | sort -s -k1,1nr | cut -d' ' -f2- > $$out/order; \
 	running=0; \
 	while read -r run args; do \
 	  name=$*; [ "$$run" = "$*" ] || name=$*/$$run; \
@@ -148,7 +164,7 @@ $(BUILD)/test/%/results: FORCE
 	    fi ) & \
 	  running=$$((running + 1)); \
 	  if [ $$running -ge $(RUNJOBS) ]; then wait -n; running=$$((running - 1)); fi; \
-	done < $$out/runs; \
+	done < $$out/order; \
 	wait; \
 	while read -r run args; do cat $$out/$$run.result >> $$out/results; done < $$out/runs
 
@@ -167,10 +183,20 @@ FORMAL_TIMEOUT ?= 1800
 
 sby_tasks = $(shell awk '/^\[tasks\]/ { p = 1; next } /^\[/ { p = 0 } \
   p && NF && $$1 !~ /^\#/ { sub(/:$$/, "", $$1); print $$1 }' $1)
-PROOF_RUNS := $(foreach f,$(SBY_FILES),$(foreach t,$(or $(call sby_tasks,$f),-), \
+ALL_PROOF_RUNS := $(foreach f,$(SBY_FILES),$(foreach t,$(or $(call sby_tasks,$f),-), \
   $(patsubst dv/formal/%.sby,%,$f)@$t))
 
-formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(PROOF_RUNS)))
+# The real-lane way tasks are the longest, at up to about 25 minutes each on
+# one core, so they start first and the short tasks fill the tail. CI names
+# formal-first ahead of its other goals to start them before the tests.
+FORMAL_FIRST := ways/lanes@%
+PROOF_RUNS   := $(filter $(FORMAL_FIRST),$(ALL_PROOF_RUNS)) \
+  $(filter-out $(FORMAL_FIRST),$(ALL_PROOF_RUNS))
+proof_results = $(addprefix $(BUILD)/formal/,$(addsuffix .result,$1))
+
+formal-first: $(call proof_results,$(filter $(FORMAL_FIRST),$(ALL_PROOF_RUNS)))
+
+formal: $(call proof_results,$(PROOF_RUNS))
 	@pass=0; fail=0; \
 	for r in $^; do \
 	  while read -r verdict name detail; do \
@@ -226,7 +252,7 @@ MUTANT_JOBS  ?= 2
 EQY_JOBS     ?= 4
 
 mutants:
-	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
+	@$(objcache) python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
 	  --vjobs $(VJOBS) --eqy-jobs $(EQY_JOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS); status=$$?; \
 	$(call record,mutants,$$status); exit $$status
 
