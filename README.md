@@ -61,10 +61,17 @@ tables.
 The test command, which `.ci/run` calls, is:
 
 ```
-make -k lint elab
-make -k -j "$(nproc)" MUTANT_JOBS=4 test coverage formal mutants
+make -k -j "$(nproc)" lint elab
+make -k -j "$(nproc)" MUTANT_JOBS=4 mutants formal-first test coverage formal
 make -s summary
 ```
+
+make starts the jobs of the second line in the order of its goals, so the
+longest start first: the mutant runner, the real-lane way proofs
+(`formal-first`, which `make formal` then counts with the others), the
+top-level test builds and runs, and then the unit tests and the other proofs
+in the free slots. Every Verilator build compiles through ccache, with the
+cache in `build/ccache`.
 
 The last run of `.ci/run` was made on a clean clone of the tree before
 the last known-issue lines and the last documentation edits, beside two
@@ -98,16 +105,24 @@ given here.
   reset value, access type and the bits each register holds. The summary
   prints the budget and target figures of the four sample runs. Runs
   listed in `dv/known_issues.txt` still run and print their result but do
-  not fail the target.
+  not fail the target. The runs of a testbench start largest case folder
+  first, up to four at a time.
 - `make coverage`: line and branch coverage over every test, collected from
   the same builds and runs as `make test`, with the cover points of
   `dv/cover/lst_cover*.sv`. It fails under 90% or on a missed cover point.
 - `make formal`: the SymbiYosys proofs under `dv/formal`. Each task of a
   `.sby` file runs as its own make job and is stopped and failed after 30
-  minutes of its own run.
+  minutes of its own run. The real-lane way tasks start first.
 - `make mutants`: the one-line faults of `dv/mutants/table.tsv` (drawn)
   and `dv/mutants/placed.tsv` (placed by hand), each run against its test
-  on a copy of the tree.
+  on a copy of the tree. Each test is first built and run unchanged as the
+  row's baseline, with its runs side by side. A row's runs then go one at a
+  time in the order of the runs file, and the first that fails kills the
+  row. The build of a row recompiles only the generated C++ files that its
+  fault changes and takes the others from the baseline's entries in the
+  compiler cache. Rows of the slowest tests, and rows with a waiver, which
+  wait for eqy, start first. Each row prints the CPU seconds of its build
+  and runs.
 - `make summary` prints the verdict of each of these targets.
 
 Outside CI:
