@@ -117,12 +117,14 @@ given here.
   and `dv/mutants/placed.tsv` (placed by hand), each run against its test
   on a copy of the tree. Each test is first built and run unchanged as the
   row's baseline, with its runs side by side. A row's runs then go one at a
-  time in the order of the runs file, and the first that fails kills the
-  row. The build of a row recompiles only the generated C++ files that its
+  time in the order of the runs file and stop at the first that does not
+  pass. A failing run (an assertion, a mismatch or the testbench's
+  watchdog) kills the row, and a run that reaches the time limit fails it.
+  The build of a row recompiles only the generated C++ files that its
   fault changes and takes the others from the baseline's entries in the
   compiler cache. Rows of the slowest tests, and rows with a waiver, which
-  wait for eqy, start first. Each row prints the CPU seconds of its build
-  and runs.
+  wait for eqy, start first. Each row prints the CPU seconds of its build,
+  runs and eqy.
 - `make summary` prints the verdict of each of these targets.
 
 Outside CI:
