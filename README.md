@@ -89,10 +89,10 @@ given here.
 - `make elab`: Yosys with `read_slang` checks the whole design of each build
   for latches, combinational loops, undriven and multiply driven nets. One
   build takes about 80 s and 1.4 GB.
-- `make test`: the unit testbenches under `dv/unit` (the engine on ten
-  seeds), then the top-level runs under `dv/tb` on the default build and
+- `make test`: the top-level runs under `dv/tb` on the default build and
   under `dv/tb/<build>` on the others (tests top_minimal, top_no_fit,
-  top_no_rz and top_no_dedup). Each top-level case is generated at test
+  top_no_rz and top_no_dedup), whose builds start first, and the unit
+  testbenches under `dv/unit` (the engine on ten seeds). Each top-level case is generated at test
   time by the reference model in `dv/model` from a description in
   `dv/tests/cases`, and the model checks the observed words and counters
   after the run. Under backpressure an event may be missing from the output
@@ -124,7 +124,9 @@ given here.
   fault changes and takes the others from the baseline's entries in the
   compiler cache. Rows of the slowest tests, and rows with a waiver, which
   wait for eqy, start first. Each row prints the CPU seconds of its build,
-  runs and eqy.
+  runs and eqy. With the baseline in the cache, the builds of rows m09, m25
+  and p08 took 63, 89 and 56 s of CPU (`make mutants MUTANTS='m09 m25
+  p08'`), against 713 s for the full engine build of `make test`.
 - `make summary` prints the verdict of each of these targets.
 
 Outside CI:
