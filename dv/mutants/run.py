@@ -100,7 +100,7 @@ def test_folder(tree, test):
 
 def run_test(work, test, args, times, run_jobs=1):
     """Build and run one test the way the Makefile's test target does.
-    Returns (verdict, detail) with verdict pass, fail, timeout or unbuilt,
+    Returns (verdict, detail) with verdict pass, fail, timeout, error or unbuilt,
     and adds the CPU seconds of each step to times."""
     name, _, only = test.partition("/")
     test_dir = test_folder(work, test)
@@ -171,6 +171,10 @@ def run_test(work, test, args, times, run_jobs=1):
         text = log_path.read_text(errors="replace")
         if code == 124:
             return "timeout", f"{run}: no result within {args.timeout} s, {log_path}"
+        # SIGKILL comes from outside, most likely the out-of-memory killer, so
+        # it says nothing about the row. An assertion aborts with SIGABRT.
+        if code in (-9, 128 + 9):
+            return "error", f"{run}: ended by SIGKILL, {log_path}"
         if code or not RESULT_LINE.search(text):
             return "fail", f"{run}: {failure(text, code)}, {log_path}"
         return "pass", ""
@@ -330,6 +334,8 @@ def mutant(row, drawn, args, base):
             outcome, detail = "survived", f"{row['test']} passes ({proof})"
     elif verdict == "timeout":
         outcome = "timed out"
+    elif verdict == "error":
+        outcome = "run error"
     elif Path(path).name in detail:
         outcome = "not built"
     else:
