@@ -61,7 +61,10 @@ module lst_engine
   localparam int unsigned WAYS = CFG.proj_ways;
   localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned SLOTS = LANES + 4 * WAYS;  // open seed hits
+  // Open seed hits. With four slots a way, lanes of the default build waited
+  // for a slot on heavy events and the slowest sample event took 186 cycles
+  // instead of 165.
+  localparam int unsigned SLOTS = LANES + 8 * WAYS;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned BACKLOG_W = $clog2(CFG.seed_fifo_depth) + 3;  // par stage and seed queue
   localparam int unsigned SEEDS = CFG.hit_count;
