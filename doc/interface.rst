@@ -266,7 +266,7 @@ full. A lane handles all roads of its seed hit and numbers its items (see
 Items).
 
 Projection has P ways (``proj_ways`` in the configuration, 1 in the default
-build and 4 in the minimal one). The merge deals up to P items per cycle
+build and 6 in the minimal one). The merge deals up to P items per cycle
 from the lanes, each to a different way, the ways with the fewest items
 between the merge and projection first. An item goes to a way on its own,
 whatever its seed hit, so the items of one heavy seed hit spread over all

@@ -8,9 +8,9 @@ from lst_regs import LAYERS, MAP_ENTRIES
 BUILD_TABLE = {
     #            fit rz dedup  N  P  copies
     "default":  (1, 1, 1, 4, 1, (2, 2, 1, 1, 1, 1)),
-    "minimal":  (0, 0, 0, 4, 4, (2, 2, 2, 2, 2, 2)),
+    "minimal":  (0, 0, 0, 4, 6, (3, 3, 3, 3, 3, 3)),
     "no_fit":   (0, 1, 1, 4, 1, (2, 2, 1, 1, 1, 1)),
-    "no_rz":    (1, 0, 1, 4, 4, (2, 2, 2, 2, 2, 2)),
+    "no_rz":    (1, 0, 1, 4, 6, (3, 3, 3, 3, 3, 3)),
     "no_dedup": (1, 1, 0, 4, 1, (2, 2, 1, 1, 1, 1)),
 }
 BUILDS = {name: {"name": name, "fit": fit, "rz": rz, "dedup": dedup, "bins": 512,

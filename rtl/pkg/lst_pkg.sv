@@ -28,7 +28,7 @@ package lst_pkg;
 
   // Store read copies, layer 6 first
   localparam logic [LAYERS-1:0][2:0] COPIES_LAYERS_1_2 = {3'd1, 3'd1, 3'd1, 3'd1, 3'd2, 3'd2};
-  localparam logic [LAYERS-1:0][2:0] COPIES_TWO = {3'd2, 3'd2, 3'd2, 3'd2, 3'd2, 3'd2};
+  localparam logic [LAYERS-1:0][2:0] COPIES_THREE = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3};
 
   localparam lst_cfg_t CFG_DEFAULT = '{
       bin_count: 512,
@@ -63,11 +63,11 @@ package lst_pkg;
     return cfg;
   endfunction
 
-  localparam lst_cfg_t CFG_MINIMAL = build_of(1'b0, 1'b0, 1'b0, 4, COPIES_TWO);
+  localparam lst_cfg_t CFG_MINIMAL = build_of(1'b0, 1'b0, 1'b0, 6, COPIES_THREE);
 
   // Builds that leave out one of the three stages
   localparam lst_cfg_t CFG_NO_FIT = build_of(1'b0, 1'b1, 1'b1, 1, COPIES_LAYERS_1_2);
-  localparam lst_cfg_t CFG_NO_RZ = build_of(1'b1, 1'b0, 1'b1, 4, COPIES_TWO);
+  localparam lst_cfg_t CFG_NO_RZ = build_of(1'b1, 1'b0, 1'b1, 6, COPIES_THREE);
   localparam lst_cfg_t CFG_NO_DEDUP = build_of(1'b1, 1'b1, 1'b0, 1, COPIES_LAYERS_1_2);
 
   // Unit-by-unit layout runs use this one
