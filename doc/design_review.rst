@@ -8,6 +8,8 @@ plan found six more cases (S1 to S6). When the engines got encoder lanes, the
 revised plan was reviewed again in the same way and its five cases are R10 to
 R14. The plan for store read copies, one seed-parameter stage per engine and
 projection ways got the same review, and its five cases are R15 to R19.
+When projection items came to be dealt to ways one by one, that plan was
+reviewed again, and its five cases are R20 to R24.
 
 The table keeps each fault that held, with its fix, the tests and runs that
 cover it and their status. Runs are named as ``make test`` prints them (a
@@ -288,21 +290,19 @@ only, is named too.
        first and win a chi-square tie. Without the fitter every chi-square
        is 0, so every tie would depend on the other engine's traffic.
      - high
-     - All items of a seed hit go through one way, in production order, and
-       each way is its own module.
+     - Each item carries its item number, and duplicate removal orders
+       items and breaks ties by it (R21), so the way an item takes never
+       changes which duplicate survives. The first fix, all items of a seed
+       hit through one way, was replaced by dealing items one by one (R22).
      - ``make test``: seed_duplicates on all five builds (top, top_minimal,
        top_no_fit, top_no_rz, top_no_dedup), with ties inside one seed hit
        against the model, project at one way and at the minimal build's
-       four (order inside a seed hit and exact completions with readers
-       stalled at random). ``make formal``: ways/ways:one, ways/ways:two and
-       ways/ways:four (every item of a seed hit enters and leaves the way of
-       its first item, in production order, with the lanes free),
-       ways/lanes:a_one, ways/lanes:a_two and ways/lanes:b_two (the same
-       with the real lanes).
+       six. ``make formal``: ways/ways:one, ways/ways:two and ways/ways:four
+       (every item enters exactly one way and reaches it once and
+       unchanged, with the lanes free), ways/lanes:a_one, ways/lanes:a_two
+       and ways/lanes:b_two (the same with the real lanes).
      - Passing in ``make test`` and ``make formal``. The ways/lanes tasks
-       are bounded at depth 36 only. The minimal build's sample runs fail
-       on their cut events (top_minimal/sample_2000,
-       top_minimal/sample_2000_spread).
+       are bounded at depth 36 only.
    * - R16. Hits on consecutive cycles into one bin, or into two bins that
        share a row of the head and count-1 macro, read a row in the cycle
        the previous hit writes it.
@@ -358,3 +358,71 @@ only, is named too.
        machine. pnr-unit-store routes with 0 DRC and 36,662 cells and
        misses hold at BC by 5.8 ps (pnr/store). The project_way and
        project layouts are not yet run (pnr/units).
+   * - R20. Default build, seed hit 0 has three triplets and all fail the
+       R-z filter. If no item carries a count, zero items cannot be told
+       from items not yet made, and the prefix either waits until the cut
+       or counts the seed hit too early.
+     - high
+     - Every seed hit that reaches a lane closes with its last item or a
+       bare end marker, either carrying the count of items that passed the
+       filter (0 allowed). A seed hit with no road completes at the loop. An
+       item leaves projection at its handshake toward the fitter's arbiter
+       or at its minimum-hit drop, and a seed hit is complete once it is
+       closed and nothing of it is left inside.
+     - ``make test``: top/curved_10, the sample runs, engine (an assertion
+       that no completion is reported while an item of its seed hit is
+       inside projection, with one and six ways), expand (closing counts).
+       ``make formal``: complete/complete:engine_a_cut_two_ways,
+       engine_b_cut_two_ways, engine_a_gap_two_ways, engine_b_gap_two_ways,
+       and ways/lanes (completion reported only for a closed seed hit with
+       nothing inside).
+     - Passing in ``make test`` and ``make formal``. The gap and lanes tasks
+       are bounded at depth 36 only.
+   * - R21. Minimal build, four ways: items 0 and 1 of seed hit 5 go to ways
+       0 and 1, item 1 reads fewer hits and arrives first, and a buffer
+       that keeps arrival order emits 1 before 0.
+     - medium
+     - Dedup's output position and its chi-square tie-break compare the key
+       (engine, seed index, item number), counted across the buffer as the
+       position was before, so no list is searched or kept sorted.
+     - ``make test``: dedup (one seed hit's items arriving in order,
+       reversed and shuffled, with ties in chi-square), seed_duplicates on
+       all five builds (ties inside one seed hit whose items read different
+       numbers of hits). ``make formal``: dedup/dedup:order.
+     - Passing in ``make test`` and ``make formal``. The order task runs at
+       4 candidates a buffer.
+   * - R22. The minimal build was sized against the 300-cycle window of the
+       130-cycle arrival. The spread run's window is about 209 cycles, and
+       280 items at 2.9 way-cycles each need 203 cycles at P = 4 even with
+       perfect dealing.
+     - high
+     - The merge deals up to P items a cycle to different ways. P and the
+       copies are sized together on the spread run, and every copy's busy
+       fraction is printed.
+     - ``make test``: top_minimal/sample_2000 and
+       top_minimal/sample_2000_spread with the longest start to release
+       beside the window.
+     - Failing and listed (top_minimal/sample_2000,
+       top_minimal/sample_2000_spread). With six ways and three copies the
+       runs cut 3 and 14 of 2,000 events, against 31 and 260 before.
+   * - R23. Without the fitter and the R-z filter only the minimum-hit check
+       removes items, so at a low minimum an event could pass the
+       128-candidate buffer and one candidate a cycle into the back end.
+     - medium
+     - The minimal build's runs print candidates per event after the
+       minimum-hit check, mean and maximum.
+     - ``make test``: top_minimal/sample_2000 and
+       top_minimal/sample_2000_spread.
+     - Passing as a figure: mean 38.6 and at most 56 candidates an event
+       against 128 places. The runs fail on their cut events (R22).
+   * - R24. All 128 roads firing on a crowded bin give far more than 255
+       items. An 8-bit count would wrap and complete the seed hit early, and
+       the last event of a burst is never cut, so time does not bound it.
+     - low
+     - A 10-bit item number. A seed hit that would pass more than 1,023
+       items ends its engine's prefix there, with the item truncation flag
+       in the trailer, EV_INFO and TOT_TRUNCATED.
+     - ``make test``: top_no_rz/item_limit (exactly 1,023 items, then
+       1,129) against the model, expand (runs at and past the limit),
+       engine (the item limit event), egress and csr (the flag and count).
+     - Passing in ``make test``.

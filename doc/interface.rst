@@ -868,13 +868,13 @@ Control and status
    * - 0x001C
      - CONFIG
      - RO
-     - 0x02000147 in the default build
+     - 0x02000147 in the default build, 0x02000640 in the minimal build
      - bit 0 fitter, bit 1 R-z filter, bit 2 duplicate removal, bits 7:4
        encoder lanes N, bits 11:8 projection ways P, bits 31:16 bins per layer
    * - 0x0020
      - CONFIG_COPIES
      - RO
-     - 0x00111122 in the default build
+     - 0x00111122 in the default build, 0x00333333 in the minimal build
      - bits 3:0 layer 1, bits 7:4 layer 2, bits 11:8 layer 3, bits 15:12 layer
        4, bits 19:16 layer 5, bits 23:20 layer 6
 

@@ -15,8 +15,8 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
                         lst_evseq -------+  (buffer ownership, start, cut, commit)
                                          v
  engine A / B:  seed list -> lst_align -> lst_coinc -> dispatch to 4 lanes:
-                4 x (lst_pse -> [road FIFO] -> lst_expand) -> merge per way
-                -> lst_expand_par -> P x [seed FIFO] -> lst_project (P ways)
+                4 x (lst_pse -> [road FIFO] -> lst_expand) -> deal to P ways
+                -> P x (lst_expand_par -> [seed FIFO]) -> lst_project (P ways)
                                          |
                 round-robin --> lst_fit --> lst_dedup --> lst_egress --> track AXIS
  APB4 --> lst_csr (registers, shadow tables, counters) --> every unit
@@ -34,19 +34,21 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
   logarithmic-shifter alignment, a programmable OR-AND road map of 64 entries
   for both charges, and four encoder lanes, each a halting priority sequence
   encoder with its own triplet forming (bin reads shared by the roads of a
-  seed hit) and R-z filter. One seed-parameter stage per projection way
-  (lst_expand_par) follows the lane merge, and projection has P ways, each
-  with its own reader per layer. A seed hit is bound to the least loaded way
-  and keeps its order there.
+  seed hit) and R-z filter. A lane numbers the items of its seed hit and
+  closes the seed hit with its count. The items are dealt to P projection
+  ways, up to P a cycle and the least loaded way first, each way with its
+  own seed-parameter stage (lst_expand_par) and its own reader per layer.
+  A seed hit is complete once all its items have left projection, and a
+  seed hit past 1,023 items ends its engine's prefix.
 - A pipelined linearized fit with 64 coefficient sets in two banks, a
   chi-square cut, duplicate removal over three event buffers that restores
-  seed order, and an output buffer of 384 rows.
+  seed and item order, and an output buffer of 384 rows.
 - Shadow tables that switch per event with an in-band table version.
 - Builds, each chosen by one configuration struct: the default (fitter,
   R-z filter and duplicate removal, P = 1, read copies on layers 1 and 2),
-  the minimal (none of the three, P = 4, two copies on every layer), and
-  three that leave out one stage each (no fitter, no R-z filter with P = 4,
-  no duplicate removal). The CONFIG and CONFIG_COPIES registers give the
+  the minimal (none of the three, P = 6, three copies on every layer), and
+  three that leave out one stage each (no fitter, no R-z filter with P = 6
+  and three copies, no duplicate removal). The CONFIG and CONFIG_COPIES registers give the
   build's enables, lanes, ways and copies, and IP_VERSION gives 1.0.
 
 The specification of the ports, words, arithmetic and registers is
