@@ -302,7 +302,7 @@ only, is named too.
        unchanged, with the lanes free), ways/lanes:a_one, ways/lanes:a_two
        and ways/lanes:b_two (the same with the real lanes).
      - Passing in ``make test`` and ``make formal``. The ways/lanes tasks
-       are bounded at depth 36 only.
+       are bounded at depth 32 only.
    * - R16. Hits on consecutive cycles into one bin, or into two bins that
        share a row of the head and count-1 macro, read a row in the cycle
        the previous hit writes it.
@@ -376,8 +376,8 @@ only, is named too.
        engine_b_cut_two_ways, engine_a_gap_two_ways, engine_b_gap_two_ways,
        and ways/lanes (completion reported only for a closed seed hit with
        nothing inside).
-     - Passing in ``make test`` and ``make formal``. The gap and lanes tasks
-       are bounded at depth 36 only.
+     - Passing in ``make test`` and ``make formal``. The gap tasks are
+       bounded at depth 36 and the lanes tasks at depth 32 only.
    * - R21. Minimal build, four ways: items 0 and 1 of seed hit 5 go to ways
        0 and 1, item 1 reads fewer hits and arrives first, and a buffer
        that keeps arrival order emits 1 before 0.

@@ -5,7 +5,9 @@ b_two
 
 [options]
 mode bmc
-depth 36
+# With the completion properties, step 32 alone took 950 to 1,380 s, so
+# steps 32 to 35 no longer fit the 30-minute limit of a task
+depth 32
 
 [engines]
 abc bmc3

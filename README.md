@@ -196,34 +196,50 @@ copy on every layer, cut an event of the spread sample, so layers 1 and 2
 have two.
 
 Minimal build (no fitter, R-z filter or duplicate removal). Without the
-R-z filter every triplet is projected, up to 280 an event on engine A.
-Each seed hit is bound to the projection way with the smallest backlog
-and its items pass that way in order, at about 2.9 cycles each, because a
-way's reader returns one hit a cycle and a triplet reads about 1.3 to 2.1
-hits per layer. The build misses the period target, as the known-issues
-list says.
+R-z filter every triplet is projected, up to 280 an event on engine A. A
+projected triplet takes about 2.9 cycles of a way, because a way's reader
+returns one hit a cycle and a triplet reads about 1.3 to 2.1 hits per
+layer. Each lane numbers its items, the merge deals them to the six ways
+one by one, and each way's share of engine A's triplets runs from 0.19
+(way 0) to 0.14 (way 5), because ties go to the lower way. The build still
+misses the period target, as the known-issues list says.
 
-In `make test`, top_minimal/sample_2000 and top_minimal/sample_2000_spread
-cut 31 and 260 of 2,000 events and report 99.96% and 99.45% of the
-generated tracks, with fake rates of 0.0027 and 0.0025. Every cut event
-matches the model under its trailer's prefixes. In sample_2000 the loop
-rate is 0.991 on engine A and 1.000 on engine B, and the longest start to
-release is 312 cycles on A and 308 on B against a narrowest window of 300.
-In the spread run the longest start to release is 222 and 220 cycles
-against 209. The slowest event on engine A spends 60 cycles in the loop
-and 247 in the lanes after the loop, held back by projection, and each of
-the four ways takes 0.25 of the triplets.
+| Figure (`make test`) | Target | top_minimal/sample_2000 | top_minimal/sample_2000_spread |
+|---|---|---|---|
+| Events cut | none | 3 of 2,000 | 14 of 2,000 |
+| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 100% (36,861 of 36,861) | 99.995% |
+| Fake rate | printed | 0.0028 | 0.0027 |
+| Loop rate, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 |
+| Start to release, mean / max, engine A | | 136.0 / 308 cycles | 135.8 / 219 cycles |
+| Start to release, mean / max, engine B | | 121.9 / 214 cycles | 121.9 / 215 cycles |
+| Narrowest window, least margin to the k+2 header, A / B | | 300, 12 / 86 cycles | 209, 1 / 3 cycles |
+| Candidates per event after the minimum-hit check, mean / max | at most 128 | 38.6 / 56 | 38.6 / 56 |
+| Reads per projected triplet, engine A (layers 4, 5, 6) | | 1.92, 1.54, 1.33 | same |
 
-The four balanced ways and two copies per layer were chosen by sizing runs
-outside the make targets, with P and C overridden in the top-level
-testbench and every run checked against the model. Ways chosen by lane,
-or two balanced ways, cut many times more events. Six ways, or three
-copies on layers 1, 2, 4 and 5, still cut events in both samples.
+Every cut event matches the model under its trailer's prefixes. The
+slowest event of engine A (tag 123) spends 64 cycles in the loop, 123 in
+the lanes after the loop and 121 in projection and drain. The busiest copy
+is copy 0 of layer 4, at 0.445 / 0.438 of the processing cycles (even /
+odd bins) in the spread run.
 
-The build without the R-z filter has the same projection load and the same
-cuts (top_no_rz/curved_10, top_no_rz/sample_200). The builds without the
-fitter and without duplicate removal pass their runs (curved_10, registers
-and seed_duplicates, which checks ties between candidates of one seed hit).
+The six ways and three copies on every layer were chosen by sizing runs
+outside the make targets, with the build's P and C changed in `lst_pkg`
+and every run checked against the model (events cut in sample_2000 /
+sample_2000_spread):
+
+| Ways and copies | Cut |
+|---|---|
+| Seed hits bound to a way, P = 4, C = 2 (before the deal) | 31 / 260 |
+| Items dealt, P = 4, C = 2 | 9 / 140 with four seed hit slots a way, 8 / 138 with the shipped eight |
+| Items dealt, P = 6, C = 2, eight slots a way | 6 / 114 |
+| Items dealt, P = 6, C = 3 (shipped) | 3 / 14 |
+
+The build without the R-z filter has the same ways and copies and passes
+its runs, curved_10 and sample_200 among them, and top_no_rz/item_limit
+checks a seed hit of exactly 1,023 items and one of 1,129 against the
+model. The builds without the fitter and without duplicate removal pass
+their runs (curved_10, registers and seed_duplicates, which checks ties
+between candidates of one seed hit).
 
 The unit figures below were measured again on the tree of commit 4d7251c,
 by the unit tests of `make test` named in the last column, and all eight
@@ -404,11 +420,12 @@ B with one and four ways).
 | store, fill | buffers, chains, head and count tables and seed list of every read copy match a shadow copy (5 readers on 2 copies) | proved, unbounded (k-induction, smtbmc bitwuzla) |
 | store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers on 2 copies), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy | proved, unbounded (k-induction, smtbmc bitwuzla), in 11 tasks by reader and bank |
 | dedup, emission | the header leaves 4 cycles after the later end marker, or 2 after the previous trailer, and the trailer 2n + 5 cycles after the header (n + 3 without removal), for every n | proved, unbounded (k-induction, smtbmc yices), both builds |
+| dedup, order | each entry's output position equals the number of stored entries ahead of it by (engine, seed index, item number), and the emitting event's entries leave in that order | proved, k-induction (smtbmc), at 4 candidates a buffer |
 | complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B, with one and with two projection ways |
 | complete, engine progress | an uncut running engine never goes more than 8 cycles without a move (a read, a dispatch, a lane step, a store handshake or an output) | bounded, depth 36 (abc bmc3), engines A and B, with one and with two projection ways |
 | complete, sequencer | a filled or cut head of the queue starts within H = max(B_E, E) cycles, and a filled event within Q(H + 1) - 1, for engines that end within B_E and an emission within E | proved, unbounded (abc pdr), at B_E = 6, E = 3 and at B_E = 3, E = 2 |
-| ways, free lanes | every item of a seed hit enters the way of its first item and reaches that way's projection input in production order, the last item last, with nothing lost or added, for lanes that keep the lane contract of the next row | proved, unbounded (k-induction, smtbmc bitwuzla), engine A with one, two and four projection ways, and every cover reached at two ways |
-| ways, real lanes | the lane contract (a lane holds an offered item until it is taken and keeps one seed hit until its last item, and one lane carries a seed hit in an event) and the properties of the previous row, on the real lanes, dispatch and projection | bounded, depth 36 (abc bmc3), engine A with one and with two projection ways, engine B with two; no assertion can fail before cycle 26, so the bound covers the first 10 cycles in which one can |
+| ways, free lanes | every item taken from a lane enters exactly one way, each way takes at most one item a cycle and exactly the item its lane offered, and every item reaches the projection input of the way it entered, once and unchanged, with nothing lost or added in any way, for lanes that keep the lane contract of the next row | proved, unbounded (k-induction, smtbmc bitwuzla), engine A with one, two and four projection ways, and every cover reached at two ways |
+| ways, real lanes | the lane contract (a lane holds an offered item until it is taken, keeps one seed hit until its closing item, numbers that seed hit's items from 0 and closes it once, with its last item or with a bare end marker that carries the item count, or ITEM_LIMIT past the item limit, and one lane carries a seed hit in an event), the properties of the previous row, and completion: an item leaves projection once, after it arrived, as a drop or as a candidate that keeps its number, road, bins and seed hits; no completion is reported for a seed hit that is open, has an item inside projection or passed the item limit; a closed seed hit with nothing inside is reported within L + 4P + Q + 2 cycles in which the engine's output does not stall (L lanes, P ways, Q candidate queue entries); the end marker's item truncation flag is set exactly when a seed hit passed the limit, and its prefix then stops at or below that seed hit | bounded, depth 32 (abc bmc3), engine A with one and with two projection ways, engine B with two; at depth 36 every task ran past the 30-minute limit, and the item-limit properties are reached only in the engine unit test |
 | evseq | the fill buffer and the processing buffer are never the same, with free inputs on six links | proved, unbounded (abc pdr) |
 
 Mutants (`make mutants`) run in CI from two tables. The rows of
@@ -447,7 +464,8 @@ macro simulation models, the package files and the assertion blocks.
 In the last `.ci/run` it reached 99.3% of lines (2,415 of 2,432) and 98.1%
 of branches (964 of 983), and every cover point was hit, each encoder
 lane's own, including both read copies of a bank serving at once, ways of
-both engines reading at once, lanes sharing a way and a way stalled while
+both engines reading at once, two items dealt in one cycle, a seed hit's
+items in two ways and a way stalled while
 another moves. The store's unreached lines (89.3% of its lines were
 reached) are the two functions that map readers to copies, which run only
 at elaboration. The other lines and branches not reached were `default:`
