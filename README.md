@@ -75,15 +75,15 @@ top-level test builds and runs, and then the unit tests and the other proofs
 in the free slots. Every Verilator build compiles through ccache, with the
 cache in `build/ccache`.
 
-The last run of `.ci/run` was made on a clean clone of the tree before
-the last known-issue lines and the last documentation edits, beside two
-full-size syntheses for its first hour. lint, elab and coverage passed.
-`make test` gave 157 passed and 8 failed, of which 6 were listed known
-issues and 2 were the minimal build's egress stall and loop saturation runs
-that `dv/known_issues.txt` now lists. `make formal` passed its 35 tasks,
-the longest the real-lane way proof at 1,357 s. `make mutants` had reached
-row m17 without a failure when this was written, and its verdict is not
-given here.
+The last run of `.ci/run` was made on a clean clone of the tree with
+nothing else running, before the real-lane way proofs were bounded at
+depth 32 and before the last documentation edits. It took 49 minutes
+(`make` 2,945 s on 8 cores). lint, elab, test (180 passed, and the 2 runs
+that `dv/known_issues.txt` lists failed), coverage and mutants passed.
+`make formal` passed 33 tasks and failed the three ways/lanes tasks, which
+all reached the 30-minute limit at depth 36. At depth 32 the three tasks
+passed when run alone afterwards, in 275 to 343 s each on a loaded
+machine, and the whole `.ci/run` was not run again with them.
 
 - `make lint`: Verilator `-Wall` and slang on each of the five builds
   (default, minimal, no_fit, no_rz, no_dedup), with the waivers in
@@ -161,13 +161,9 @@ gives the figure that the requirements set. The sample runs are sample_2000
 event within about 130 cycles of its header) and sample_2000_spread (the
 same events, every link spreading each event over the whole 216-cycle
 period, with skew between layers). The window of an event runs from its fill
-to the first header of event k+2 on any layer. The default build's figures
-were measured again by the top-level runs of `make test` on the tree of
-commit 4d7251c (all 58 runs of the default build, of which only
-top/stress_lag fails, as the known-issues list says) and are unchanged. The
-figures of the minimal build and of coverage below come from the tree of the
-last `.ci/run` (see Build and test), and they were not measured again after
-the later changes to the projection way and the sequencer.
+to the first header of event k+2 on any layer. The figures of both builds,
+of coverage and of the mutants come from the last `.ci/run` (see Build and
+test).
 
 Default build (top/sample_2000 and top/sample_2000_spread, `make test`):
 
@@ -177,23 +173,25 @@ Default build (top/sample_2000 and top/sample_2000_spread, `make test`):
 | Fake rate | printed | 0.0001 | 0.0001 |
 | Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | 100% |
 | Events cut | none | 0 | 0 |
-| Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 |
-| Start to release, mean / max, engine A | | 124.8 / 166 cycles | 124.8 / 166 cycles |
-| Start to release, mean / max, engine B | | 122.1 / 166 cycles | 122.1 / 166 cycles |
-| Narrowest window, least margin to the k+2 header, A / B | | 300, 132 / 137 cycles | 209, 43 / 45 cycles |
-| Slowest event, A: loop, lanes after the loop, projection and drain | | 62, 62, 42 cycles | same |
-| Slowest event, B: loop, lanes after the loop, projection and drain | | 55, 42, 69 cycles | same |
+| Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.995 / 1.000 | 0.995 / 1.000 |
+| Start to release, mean / max, engine A | | 117.9 / 161 cycles | 117.9 / 161 cycles |
+| Start to release, mean / max, engine B | | 120.8 / 165 cycles | 120.8 / 165 cycles |
+| Narrowest window, least margin to the k+2 header, A / B | | 300, 137 / 138 cycles | 209, 48 / 46 cycles |
+| Slowest event, A: loop, lanes after the loop, projection and drain | | 62, 62, 37 cycles | same |
+| Slowest event, B: loop, lanes after the loop, projection and drain | | 55, 81, 29 cycles | same |
 | Fill to start, mean / max | | 2.0 / 2 cycles | 2.0 / 2 cycles |
 | Reads per projected triplet, engine A (layers 4, 5, 6) | | 2.14, 1.98, 1.87 | same |
 | Reads per projected triplet, engine B (layers 1, 2, 3) | | 2.48, 2.00, 1.81 | same |
 
 Busy fraction of each store bank copy over the processing cycles (even /
-odd bins, same in both runs): layer 1 copy 0 0.248 / 0.251 and copy 1
-0.367 / 0.371, layer 2 copy 0 0.223 / 0.223 and copy 1 0.313 / 0.313,
-layer 3 0.145 / 0.145, layer 4 0.390 / 0.383, layer 5 0.333 / 0.336,
-layer 6 0.128 / 0.129. A sizing run outside the make targets, with one
-copy on every layer, cut an event of the spread sample, so layers 1 and 2
-have two.
+odd bins, same in both runs): layer 1 copy 0 0.256 / 0.259 and copy 1
+0.379 / 0.383, layer 2 copy 0 0.231 / 0.230 and copy 1 0.323 / 0.323,
+layer 3 0.149 / 0.149, layer 4 0.402 / 0.396, layer 5 0.344 / 0.347,
+layer 6 0.133 / 0.133. A sizing run outside the make targets, with one
+copy on every layer, cut an event of the spread sample before the deal, so
+layers 1 and 2 have two. The seed hit table has eight slots a way. With
+four, lanes waited for a slot on heavy events and the slowest event took
+186 cycles from start to release.
 
 Minimal build (no fitter, R-z filter or duplicate removal). Without the
 R-z filter every triplet is projected, up to 280 an event on engine A. A
@@ -448,30 +446,27 @@ The runner finds no line for m02, m10, m16, m19, m22 and m23, which are
 gone after the dedup, expand and engine rewrites, so 31 drawn rows are
 live. It finds every placed row.
 
-The last run of `make mutants` (both tables, `MUTANT_JOBS=2 VJOBS=1`) was
-stopped after 66 minutes and gave no verdict. All 13 baselines passed, the
-engine baseline alone taking 30 minutes on a loaded machine. Of the rows
-that finished, m01, m03, m05 (by the watchdog) and m06 were killed, m02
-left the table because its line is gone, and m04 stays waived with its
-reason because eqy leaves lst_pse.vector_groups undecided. The other drawn
-rows and every placed row were not run.
+In the last `.ci/run`, `make mutants` passed in 2,842 s. Of the 31 live
+drawn rows, 29 were killed, m26 was proved equivalent by eqy and m04 stays
+waived with its reason, because eqy leaves lst_pse.vector_groups undecided.
+All 17 placed rows were killed. The rows spent 7,140 s of CPU in their
+builds and 494 s in their runs, and the engine baseline alone took 1,767 s.
 
 Coverage (`make coverage`) is collected in CI from the builds and runs of
 `make test`, with the cover points of `dv/cover/lst_cover*.sv` bound into
 every top-level build, and must reach 90% of lines and branches and hit
 every cover point. The exclusions, each printed with its reason, are the
 macro simulation models, the package files and the assertion blocks.
-In the last `.ci/run` it reached 99.3% of lines (2,415 of 2,432) and 98.1%
-of branches (964 of 983), and every cover point was hit, each encoder
+In the last `.ci/run` it reached 99.3% of lines (2,509 of 2,526) and 98.2%
+of branches (1,009 of 1,028), and every cover point was hit, each encoder
 lane's own, including both read copies of a bank serving at once, ways of
 both engines reading at once, two items dealt in one cycle, a seed hit's
 items in two ways and a way stalled while
-another moves. The store's unreached lines (89.3% of its lines were
-reached) are the two functions that map readers to copies, which run only
-at elaboration. The other lines and branches not reached were `default:`
-arms of case statements, the saturation branches of the expand,
-seed-parameter and fit arithmetic, and a dedup loop bound that is constant
-in every build. `make coverage` has not been run since.
+another moves. The store reached 89.3% of its lines, the engine 99.6%,
+dedup 99.5% and the table block 98.8%, and every other unit all of them.
+The unreached lines were not read one by one after this run. In the run
+before it the store's were the two functions that map readers to copies,
+which run only at elaboration.
 
 ## Known issues
 
