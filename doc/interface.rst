@@ -418,7 +418,7 @@ through its items in the order it took them, and from the deal to its
 result it holds at most 40 items. Candidates leave projection
 one per cycle, round-robin over the ways that have one. A candidate dropped
 under ``min_hits`` leaves its way in the cycle it is ready, in every way at
-once, and is counted there, so the drop total can grow by up to P + 1 in
+once, and is counted there, so the drop total can grow by up to P in
 one cycle.
 
 An item leaves projection when its candidate is passed on toward the

@@ -141,7 +141,7 @@ package lst_pkg;
   localparam int unsigned HALT_W = 16;
   localparam int unsigned ITEM_W = 10;  // item number within a seed hit
   localparam int unsigned ITEM_LIMIT = 2 ** ITEM_W - 1;  // items a seed hit may pass
-  localparam int unsigned MINHIT_DROP_W = 3;  // minimum-hit drops a cycle, up to P + 1
+  localparam int unsigned MINHIT_DROP_W = 3;  // minimum-hit drops a cycle, up to P
 
   typedef logic [PHI_W-1:0] phi_t;
   typedef logic signed [Z_W-1:0] z_t;
