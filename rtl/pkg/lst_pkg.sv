@@ -221,6 +221,14 @@ package lst_pkg;
     logic     last;
   } lst_rdrsp_t;
 
+  // Projection reads take up to one hit of each parity bank a cycle, in no
+  // set order. Lane readers use hit 0 only, one hit a cycle in bin order.
+  typedef struct packed {
+    logic [1:0]     valid;  // per bank, even bins at index 0
+    lst_hit_t [1:0] hit;
+    logic           last;   // last response of the read
+  } lst_rdpair_t;
+
   // EVENT CONTEXT
   typedef struct packed {
     tag_t              tag;
