@@ -130,22 +130,22 @@ module lst_top
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned WAYS = CFG.proj_ways;
 
-  logic       [       1:0][     1:0][LANES-1:0] xy_req_valid;
-  logic       [       1:0][     1:0][LANES-1:0] xy_req_ready;
-  lst_rdreq_t [       1:0][     1:0][LANES-1:0] xy_req;
-  logic       [       1:0][     1:0][LANES-1:0] xy_rsp_valid;
-  logic       [       1:0][     1:0][LANES-1:0] xy_rsp_ready;
-  lst_rdrsp_t [       1:0][     1:0][LANES-1:0] xy_rsp;
-  logic       [       1:0][WAYS-1:0][      2:0] proj_req_valid;
-  logic       [       1:0][WAYS-1:0][      2:0] proj_req_ready;
-  lst_rdreq_t [       1:0][WAYS-1:0][      2:0] proj_req;
-  logic       [       1:0][WAYS-1:0][      2:0] proj_rsp_valid;
-  logic       [       1:0][WAYS-1:0][      2:0] proj_rsp_ready;
-  lst_rdrsp_t [       1:0][WAYS-1:0][      2:0] proj_rsp;
+  logic        [       1:0][     1:0][LANES-1:0] xy_req_valid;
+  logic        [       1:0][     1:0][LANES-1:0] xy_req_ready;
+  lst_rdreq_t  [       1:0][     1:0][LANES-1:0] xy_req;
+  logic        [       1:0][     1:0][LANES-1:0] xy_rsp_valid;
+  logic        [       1:0][     1:0][LANES-1:0] xy_rsp_ready;
+  lst_rdrsp_t  [       1:0][     1:0][LANES-1:0] xy_rsp;
+  logic        [       1:0][WAYS-1:0][      2:0] proj_req_valid;
+  logic        [       1:0][WAYS-1:0][      2:0] proj_req_ready;
+  lst_rdreq_t  [       1:0][WAYS-1:0][      2:0] proj_req;
+  logic        [       1:0][WAYS-1:0][      2:0] proj_rsp_valid;
+  logic        [       1:0][WAYS-1:0][      2:0] proj_rsp_ready;
+  lst_rdpair_t [       1:0][WAYS-1:0][      2:0] proj_rsp;
 
-  logic       [LAYERS-1:0]                      seed_rd_en;
-  hit_id_t    [LAYERS-1:0]                      seed_rd_idx;
-  lst_hit_t   [LAYERS-1:0]                      seed_rd_hit;
+  logic        [LAYERS-1:0]                      seed_rd_en;
+  hit_id_t     [LAYERS-1:0]                      seed_rd_idx;
+  lst_hit_t    [LAYERS-1:0]                      seed_rd_hit;
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_layer
     lst_ingest #(
@@ -186,20 +186,22 @@ module lst_top
     localparam int unsigned OTHER = 1 - OWN;
     localparam int unsigned ROLE = j % 3;  // X or Y of its own engine, projection index of the other
 
-    logic       [READERS-1:0] req_valid;
-    logic       [READERS-1:0] req_ready;
-    lst_rdreq_t [READERS-1:0] req;
-    logic       [READERS-1:0] rsp_valid;
-    logic       [READERS-1:0] rsp_ready;
-    lst_rdrsp_t [READERS-1:0] rsp;
+    logic        [READERS-1:0] req_valid;
+    logic        [READERS-1:0] req_ready;
+    lst_rdreq_t  [READERS-1:0] req;
+    logic        [READERS-1:0] rsp_valid;
+    logic        [READERS-1:0] rsp_ready;
+    lst_rdpair_t [READERS-1:0] rsp;
 
+    // A lane's response carries its one hit in hit 0
     if (!IS_SEED_LAYER) begin : g_expand
       for (genvar i = 0; i < LANES; i++) begin : g_lane
         assign req_valid[i]               = xy_req_valid[OWN][ROLE][i];
         assign req[i]                     = xy_req[OWN][ROLE][i];
         assign xy_req_ready[OWN][ROLE][i] = req_ready[i];
         assign xy_rsp_valid[OWN][ROLE][i] = rsp_valid[i];
-        assign xy_rsp[OWN][ROLE][i]       = rsp[i];
+        assign xy_rsp[OWN][ROLE][i].hit   = rsp[i].hit[0];
+        assign xy_rsp[OWN][ROLE][i].last  = rsp[i].last;
         assign rsp_ready[i]               = xy_rsp_ready[OWN][ROLE][i];
       end
     end
@@ -220,7 +222,7 @@ module lst_top
         .COPIES      (int'(CFG.read_copies[j])),
         .LANE_READERS(LANE_READERS),
         .req_t       (lst_rdreq_t),
-        .rsp_t       (lst_rdrsp_t)
+        .rsp_t       (lst_rdpair_t)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_sync_n),
@@ -303,6 +305,7 @@ module lst_top
         .ENGINE(e[0]),
         .req_t (lst_rdreq_t),
         .rsp_t (lst_rdrsp_t),
+        .pair_t(lst_rdpair_t),
         .item_t(lst_item_t)
     ) u_engine (
         .clk               (clk),

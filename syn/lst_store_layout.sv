@@ -19,12 +19,12 @@ module lst_store_layout
     output logic [CFG.bin_count-1:0] bitmap,
     output cnt_t                     count,
 
-    input  logic       [READERS-1:0] rd_req_valid,
-    output logic       [READERS-1:0] rd_req_ready,
-    input  lst_rdreq_t [READERS-1:0] rd_req,
-    output logic       [READERS-1:0] rd_rsp_valid,
-    input  logic       [READERS-1:0] rd_rsp_ready,
-    output lst_rdrsp_t [READERS-1:0] rd_rsp,
+    input  logic        [READERS-1:0] rd_req_valid,
+    output logic        [READERS-1:0] rd_req_ready,
+    input  lst_rdreq_t  [READERS-1:0] rd_req,
+    output logic        [READERS-1:0] rd_rsp_valid,
+    input  logic        [READERS-1:0] rd_rsp_ready,
+    output lst_rdpair_t [READERS-1:0] rd_rsp,
 
     input  logic     seed_rd_en,
     input  hit_id_t  seed_rd_idx,

@@ -8,7 +8,7 @@ module lst_store
     parameter int unsigned COPIES       = 1,            // read copies of every bank
     parameter int unsigned LANE_READERS = 0,            // leading readers that are expand lanes
     parameter type         req_t        = lst_rdreq_t,
-    parameter type         rsp_t        = lst_rdrsp_t
+    parameter type         rsp_t        = lst_rdpair_t
 ) (
     input logic clk,
     input logic rst_n,

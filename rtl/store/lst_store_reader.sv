@@ -4,7 +4,7 @@ module lst_store_reader
 #(
     parameter  lst_cfg_t    CFG   = CFG_DEFAULT,
     parameter  type         req_t = lst_rdreq_t,
-    parameter  type         rsp_t = lst_rdrsp_t,
+    parameter  type         rsp_t = lst_rdpair_t,
     localparam int unsigned BW    = $clog2(CFG.bin_count),
     localparam int unsigned IW    = $clog2(CFG.hit_count)
 ) (
@@ -275,15 +275,17 @@ module lst_store_reader
   // RESPONSE MERGE
   // Bin K-1 drains before bin K. A request's first hit leaves four cycles
   // after the request is accepted.
-  assign out_bank  = seg_out.first_bank ^ phase_q;
-  assign out_data  = data_out[out_bank];
+  assign out_bank = seg_out.first_bank ^ phase_q;
+  assign out_data = data_out[out_bank];
 
   assign rsp_valid = seg_valid && data_valid[out_bank];
-  assign rsp.hit   = out_data.hit;
-  assign rsp.last  = out_data.chain_last && (phase_q || !seg_out.two_bins);
+  assign rsp.valid = 2'b01;
+  assign rsp.hit[0] = out_data.hit;
+  assign rsp.hit[1] = '0;
+  assign rsp.last = out_data.chain_last && (phase_q || !seg_out.two_bins);
 
-  assign out_take  = rsp_valid && rsp_ready;
-  assign seg_pop   = out_take && rsp.last;
+  assign out_take = rsp_valid && rsp_ready;
+  assign seg_pop = out_take && rsp.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

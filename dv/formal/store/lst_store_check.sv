@@ -14,14 +14,14 @@ module lst_store_check
     input logic rst_n,
 
     // store ports
-    input logic                     proc_buf,
-    input logic                     rd_flush,
-    input logic       [READERS-1:0] rd_req_valid,
-    input logic       [READERS-1:0] rd_req_ready,
-    input lst_rdreq_t [READERS-1:0] rd_req,
-    input logic       [READERS-1:0] rd_rsp_valid,
-    input logic       [READERS-1:0] rd_rsp_ready,
-    input lst_rdrsp_t [READERS-1:0] rd_rsp,
+    input logic                      proc_buf,
+    input logic                      rd_flush,
+    input logic        [READERS-1:0] rd_req_valid,
+    input logic        [READERS-1:0] rd_req_ready,
+    input lst_rdreq_t  [READERS-1:0] rd_req,
+    input logic        [READERS-1:0] rd_rsp_valid,
+    input logic        [READERS-1:0] rd_rsp_ready,
+    input lst_rdpair_t [READERS-1:0] rd_rsp,
 
     // shadow of every fill and clear
     input cnt_t     [1:0]           filled,
@@ -117,7 +117,7 @@ module lst_store_check
             started_q <= 1'b0;
           end else begin
             started_q <= 1'b1;
-            last_id_q <= rd_rsp[r].hit.id[IW-1:0];
+            last_id_q <= rd_rsp[r].hit[0].id[IW-1:0];
           end
         end
       end
@@ -130,7 +130,8 @@ module lst_store_check
     logic room_ok;
 
     assign response_ok = !rd_rsp_valid[r] || ((count_q != '0) && expect_found
-        && (rd_rsp[r].hit == expect_hit) && (rd_rsp[r].last == expect_last));
+        && (rd_rsp[r].valid == 2'b01) && (rd_rsp[r].hit[0] == expect_hit)
+        && (rd_rsp[r].last == expect_last));
     assign room_ok = !req_take || (count_q < QW'(DEPTH)) || pop;
     assign reader_ok[r] = response_ok && room_ok;
 

@@ -26,17 +26,17 @@ module lst_store_fill_fv
   localparam int unsigned HITS = CFG.hit_count;
   localparam int unsigned IW = $clog2(HITS);
 
-  logic                     init_q = 1'b1;
-  logic                     rst_n;
-  logic       [   BINS-1:0] bitmap;
-  cnt_t                     count;
-  logic       [READERS-1:0] rd_req_ready;
-  logic       [READERS-1:0] rd_rsp_valid;
-  lst_rdrsp_t [READERS-1:0] rd_rsp;
-  lst_hit_t                 seed_rd_hit;
+  logic                      init_q = 1'b1;
+  logic                      rst_n;
+  logic        [   BINS-1:0] bitmap;
+  cnt_t                      count;
+  logic        [READERS-1:0] rd_req_ready;
+  logic        [READERS-1:0] rd_rsp_valid;
+  lst_rdpair_t [READERS-1:0] rd_rsp;
+  lst_hit_t                  seed_rd_hit;
 
-  cnt_t       [        1:0] filled;
-  logic       [  CNT_W-1:0] fill_index;
+  cnt_t        [        1:0] filled;
+  logic        [  CNT_W-1:0] fill_index;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;

@@ -28,17 +28,17 @@ module lst_store_fv
   localparam int unsigned DEPTH = 9;  // checker queue
   localparam int unsigned QW = $clog2(DEPTH + 1);
 
-  logic                               init_q = 1'b1;
-  logic                               rst_n;
-  logic       [   BINS-1:0]           bitmap;
-  cnt_t                               count;
-  logic       [READERS-1:0]           rd_req_ready;
-  logic       [READERS-1:0]           rd_rsp_valid;
-  lst_rdrsp_t [READERS-1:0]           rd_rsp;
-  lst_hit_t                           seed_rd_hit;
-  logic       [READERS-1:0][  QW-1:0] outstanding;
-  cnt_t       [        1:0]           filled;
-  lst_hit_t   [        1:0][HITS-1:0] hits;
+  logic                                init_q = 1'b1;
+  logic                                rst_n;
+  logic        [   BINS-1:0]           bitmap;
+  cnt_t                                count;
+  logic        [READERS-1:0]           rd_req_ready;
+  logic        [READERS-1:0]           rd_rsp_valid;
+  lst_rdpair_t [READERS-1:0]           rd_rsp;
+  lst_hit_t                            seed_rd_hit;
+  logic        [READERS-1:0][  QW-1:0] outstanding;
+  cnt_t        [        1:0]           filled;
+  lst_hit_t    [        1:0][HITS-1:0] hits;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;

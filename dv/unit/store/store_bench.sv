@@ -59,7 +59,7 @@ module store_bench
   lst_rdreq_t [READERS-1:0] rd_req;
   logic       [READERS-1:0] rd_rsp_valid;
   logic       [READERS-1:0] rd_rsp_ready;
-  lst_rdrsp_t [READERS-1:0] rd_rsp;
+  lst_rdpair_t [READERS-1:0] rd_rsp;
   logic                     seed_rd_en;
   hit_id_t                  seed_rd_idx;
   lst_hit_t                 seed_rd_hit;
@@ -417,12 +417,14 @@ module store_bench
           error($sformatf("reader %0d response without a request", r));
         end else if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
           automatic expect_t want = expect_q[r].pop_front();
-          if (rd_rsp[r].hit !== want.hit || rd_rsp[r].last !== want.last) begin
+          if (rd_rsp[r].valid !== 2'b01 || rd_rsp[r].hit[0] !== want.hit
+              || rd_rsp[r].last !== want.last) begin
             error($sformatf(
-                  "reader %0d got id %0d bin %0d last %0d, expected id %0d bin %0d last %0d",
+                  "reader %0d got valid %b id %0d bin %0d last %0d, expected id %0d bin %0d last %0d",
                   r,
-                  rd_rsp[r].hit.id,
-                  rd_rsp[r].hit.bin,
+                  rd_rsp[r].valid,
+                  rd_rsp[r].hit[0].id,
+                  rd_rsp[r].hit[0].bin,
                   rd_rsp[r].last,
                   want.hit.id,
                   want.hit.bin,
