@@ -492,6 +492,7 @@ module lst_store
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     lst_store_reader #(
         .CFG  (CFG),
+        .PAIR (r >= LANE_READERS),
         .req_t(req_t),
         .rsp_t(rsp_t)
     ) u_reader (

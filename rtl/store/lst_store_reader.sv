@@ -2,11 +2,12 @@
 module lst_store_reader
   import lst_pkg::*;
 #(
-    parameter  lst_cfg_t    CFG   = CFG_DEFAULT,
-    parameter  type         req_t = lst_rdreq_t,
-    parameter  type         rsp_t = lst_rdpair_t,
-    localparam int unsigned BW    = $clog2(CFG.bin_count),
-    localparam int unsigned IW    = $clog2(CFG.hit_count)
+    parameter lst_cfg_t CFG = CFG_DEFAULT,
+    parameter bit PAIR = 1'b0,  // a projection reader, up to a hit of each bank a response
+    parameter type req_t = lst_rdreq_t,
+    parameter type rsp_t = lst_rdpair_t,
+    localparam int unsigned BW = $clog2(CFG.bin_count),
+    localparam int unsigned IW = $clog2(CFG.hit_count)
 ) (
     input logic clk,
     input logic rst_n,
@@ -100,9 +101,7 @@ module lst_store_reader
   logic       [       1:0] data_valid;
   data_t      [       1:0] data_out;
 
-  logic                    phase_q;  // 1 while the second bin of a request drains
-  logic                    out_bank;
-  data_t                   out_data;
+  logic       [       1:0] data_take;  // per bank
   logic                    out_take;
 
   // REQUEST QUEUE
@@ -266,34 +265,104 @@ module lst_store_reader
         .in_ready (data_room),
         .in_data  (data_in),
         .out_valid(data_valid[p]),
-        .out_ready(out_take && (out_bank == 1'(p))),
+        .out_ready(data_take[p]),
         .out_data (data_out[p]),
         .count    (data_count)
     );
   end
 
   // RESPONSE MERGE
-  // Bin K-1 drains before bin K. A request's first hit leaves four cycles
-  // after the request is accepted.
-  assign out_bank = seg_out.first_bank ^ phase_q;
-  assign out_data = data_out[out_bank];
+  if (PAIR) begin : g_pair
+    // A projection response takes the next hit of every bank that the head
+    // request still reads. An offer that waits for ready is held as it is,
+    // and a hit of the other bank that arrives meanwhile goes in the next one.
+    // A bank outside the offer shows zero, so the waiting response is stable.
+    logic [1:0] bank_done_q;  // banks whose chain of the head request has ended
+    logic       hold_q;  // the last offer waits for ready
+    logic [1:0] offer_q;
+    logic [1:0] offer;  // banks whose next hit is in the response
+    logic [1:0] seg_banks;
+    logic [1:0] chain_ends;
 
-  assign rsp_valid = seg_valid && data_valid[out_bank];
-  assign rsp.valid = 2'b01;
-  assign rsp.hit[0] = out_data.hit;
-  assign rsp.hit[1] = '0;
-  assign rsp.last = out_data.chain_last && (phase_q || !seg_out.two_bins);
+    assign seg_banks[0] = seg_out.two_bins || !seg_out.first_bank;
+    assign seg_banks[1] = seg_out.two_bins || seg_out.first_bank;
+    assign offer = hold_q ? offer_q : ({2{seg_valid}} & seg_banks & ~bank_done_q & data_valid);
 
-  assign out_take = rsp_valid && rsp_ready;
-  assign seg_pop = out_take && rsp.last;
+    for (genvar p = 0; p < 2; p++) begin : g_end
+      assign chain_ends[p] = offer[p] && data_out[p].chain_last;
+    end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q <= 1'b0;
-    end else if (flush) begin
-      phase_q <= 1'b0;
-    end else if (out_take && out_data.chain_last) begin
-      phase_q <= !rsp.last;
+    assign rsp_valid  = offer != '0;
+    assign rsp.valid  = offer;
+    assign rsp.hit[0] = offer[0] ? data_out[0].hit : '0;
+    assign rsp.hit[1] = offer[1] ? data_out[1].hit : '0;
+    assign rsp.last   = ((bank_done_q | chain_ends) & seg_banks) == seg_banks;
+
+    assign out_take   = rsp_valid && rsp_ready;
+    assign data_take  = out_take ? offer : '0;
+    assign seg_pop    = out_take && rsp.last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_done_q <= '0;
+        hold_q      <= 1'b0;
+        offer_q     <= '0;
+      end else if (flush) begin
+        bank_done_q <= '0;
+        hold_q      <= 1'b0;
+        offer_q     <= '0;
+      end else begin
+        hold_q  <= rsp_valid && !rsp_ready;
+        offer_q <= offer;
+        if (out_take) begin
+          bank_done_q <= rsp.last ? '0 : (bank_done_q | chain_ends);
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    // verilog_format: off
+    a_hold_offer : assert property (@(posedge clk) disable iff (!rst_n)
+      hold_q |-> seg_valid && (offer_q != '0)
+        && ((offer_q & ~(seg_banks & ~bank_done_q & data_valid)) == '0));
+    a_open_bank : assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> (seg_banks & ~bank_done_q) != '0);
+    // verilog_format: on
+
+    for (genvar p = 0; p < 2; p++) begin : g_check_parity
+      a_hit_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid && rsp.valid[p] |-> rsp.hit[p].bin[0] == 1'(p));
+    end
+`endif
+  end else begin : g_lane
+    // Bin K-1 drains before bin K. A request's first hit leaves four cycles
+    // after the request is accepted.
+    logic  phase_q;  // 1 while the second bin of a request drains
+    logic  out_bank;
+    data_t out_data;
+
+    assign out_bank   = seg_out.first_bank ^ phase_q;
+    assign out_data   = data_out[out_bank];
+
+    assign rsp_valid  = seg_valid && data_valid[out_bank];
+    assign rsp.valid  = 2'b01;
+    assign rsp.hit[0] = out_data.hit;
+    assign rsp.hit[1] = '0;
+    assign rsp.last   = out_data.chain_last && (phase_q || !seg_out.two_bins);
+
+    assign out_take   = rsp_valid && rsp_ready;
+    assign data_take  = out_take ? {out_bank, !out_bank} : '0;
+    assign seg_pop    = out_take && rsp.last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        phase_q <= 1'b0;
+      end else if (flush) begin
+        phase_q <= 1'b0;
+      end else if (out_take && out_data.chain_last) begin
+        phase_q <= !rsp.last;
+      end
     end
   end
 
@@ -310,6 +379,8 @@ module lst_store_reader
     lookup_grant |-> ready);
   a_request_named : assert property (@(posedge clk) disable iff (!rst_n)
     head_valid |-> need != '0);
+  a_rsp_hits : assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid |-> (rsp.valid != '0) && (PAIR || (rsp.valid == 2'b01)));
   // verilog_format: on
 
   for (genvar p = 0; p < 2; p++) begin : g_check_bank

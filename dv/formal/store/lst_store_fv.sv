@@ -85,6 +85,7 @@ module lst_store_fv
   lst_store_check #(
       .CFG    (CFG),
       .READERS(READERS),
+      .LANES  (LANE_READERS),
       .DEPTH  (DEPTH)
   ) u_check (
       .clk         (clk),
@@ -105,10 +106,30 @@ module lst_store_fv
   // READER INVARIANTS
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     localparam int unsigned C = reader_copy(COPIES, LANE_READERS, r);
+    localparam bit PAIR = r >= LANE_READERS;
+
+    // response merge state of a lane or a pair reader
+    logic       phase;
+    logic [1:0] bank_done;
+    logic       hold;
+    logic [1:0] offer_held;
+
+    if (PAIR) begin : g_pair
+      assign phase      = 1'b0;
+      assign bank_done  = u_store.g_reader[r].u_reader.g_pair.bank_done_q;
+      assign hold       = u_store.g_reader[r].u_reader.g_pair.hold_q;
+      assign offer_held = u_store.g_reader[r].u_reader.g_pair.offer_q;
+    end else begin : g_lane
+      assign phase      = u_store.g_reader[r].u_reader.g_lane.phase_q;
+      assign bank_done  = '0;
+      assign hold       = 1'b0;
+      assign offer_held = '0;
+    end
 
     lst_store_reader_inv #(
         .CFG  (CFG),
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .PAIR (PAIR)
     ) u_inv (
         .clk(clk),
         .rst_n(rst_n),
@@ -118,9 +139,9 @@ module lst_store_fv
         .hits(hits),
         .requests(u_check.g_reader[r].queue_q),
         .queue_count(u_check.g_reader[r].count_q),
-        .check_phase(u_check.g_reader[r].phase_q),
-        .check_started(u_check.g_reader[r].started_q),
-        .check_last_id(u_check.g_reader[r].last_id_q),
+        .check_started(u_check.g_reader[r].bank_started),
+        .check_last_id(u_check.g_reader[r].bank_last_id),
+        .check_done(u_check.g_reader[r].bank_done),
         .queue_pop(u_check.g_reader[r].pop),
         .req_mem({
           u_store.g_reader[r].u_reader.u_req_fifo.mem[3],
@@ -141,7 +162,10 @@ module lst_store_fv
         .seg_rd_ptr(u_store.g_reader[r].u_reader.u_seg_fifo.rd_ptr),
         .seg_wr_ptr(u_store.g_reader[r].u_reader.u_seg_fifo.wr_ptr),
         .seg_count(u_store.g_reader[r].u_reader.u_seg_fifo.count),
-        .phase(u_store.g_reader[r].u_reader.phase_q),
+        .phase(phase),
+        .bank_done(bank_done),
+        .hold(hold),
+        .offer_held(offer_held),
         .dispatch(u_store.g_reader[r].u_reader.dispatch),
         .need(u_store.g_reader[r].u_reader.need),
         .chain_mem({

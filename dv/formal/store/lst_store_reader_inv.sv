@@ -4,6 +4,7 @@ module lst_store_reader_inv
 #(
     parameter  lst_cfg_t    CFG     = CFG_FORMAL,
     parameter  int unsigned DEPTH   = 8,                     // checker queue
+    parameter  bit          PAIR    = 1'b0,                  // a projection reader
     localparam int unsigned HITS    = CFG.hit_count,
     localparam int unsigned BINS    = CFG.bin_count,
     localparam int unsigned BW      = $clog2(BINS),
@@ -30,13 +31,13 @@ module lst_store_reader_inv
     input cnt_t     [1:0]           filled,
     input lst_hit_t [1:0][HITS-1:0] hits,
 
-    // order checker of this reader
-    input lst_rdreq_t [DEPTH-1:0] requests,
-    input logic       [   QW-1:0] queue_count,
-    input logic                   check_phase,
-    input logic                   check_started,
-    input logic       [   IW-1:0] check_last_id,
-    input logic                   queue_pop,
+    // order checker of this reader, progress on the head request per bank
+    input lst_rdreq_t [DEPTH-1:0]         requests,
+    input logic       [   QW-1:0]         queue_count,
+    input logic       [      1:0]         check_started,
+    input logic       [      1:0][IW-1:0] check_last_id,
+    input logic       [      1:0]         check_done,
+    input logic                           queue_pop,
 
     // request and segment queues
     input lst_rdreq_t [ REQ_D-1:0]      req_mem,
@@ -47,7 +48,10 @@ module lst_store_reader_inv
     input logic       [SEG_AW-1:0]      seg_rd_ptr,
     input logic       [SEG_AW-1:0]      seg_wr_ptr,
     input logic       [SEG_CW-1:0]      seg_count,
-    input logic                         phase,
+    input logic                         phase,       // lane response merge
+    input logic       [       1:0]      bank_done,   // pair response merge
+    input logic                         hold,
+    input logic       [       1:0]      offer_held,
     input logic                         dispatch,
     input logic       [       1:0]      need,
 
@@ -217,7 +221,7 @@ module lst_store_reader_inv
   logic                   current_bank;
 
   assign head = requests[0];
-  assign current_bin = bin_index_t'(head.bin) - bin_index_t'(head.rd_km1 && !check_phase);
+  assign current_bin = bin_index_t'(head.bin) - bin_index_t'(head.rd_km1 && (check_done == '0));
   assign current_bank = current_bin[0];
 
   assign count_ok = (req_count <= 3'(REQ_D)) && (seg_count <= SEG_CW'(SEG_D))
@@ -245,13 +249,51 @@ module lst_store_reader_inv
     end
   end
 
-  always_comb begin
-    logic [IW:0] next;
-    next = {has_older[check_last_id], older_id[check_last_id]};
-    progress_ok = (phase == check_phase) && (!(check_phase || check_started) || (seg_count != '0))
-        && (!check_phase || ((queue_count != '0) && head.rd_k && head.rd_km1))
-        && (!check_started || ((queue_count != '0) && (CNT_W'(check_last_id) < layer_n)
-            && (bin_index_t'(layer[check_last_id].bin) == current_bin) && next[IW]));
+  logic [1:0] head_needs;
+
+  assign head_needs = (queue_count != '0) ? {needs(head, 1'b1), needs(head, 1'b0)} : '0;
+
+  if (PAIR) begin : g_pair_progress
+    logic [1:0] bank_progress_ok;
+    logic [1:0] data_ready;
+    logic       hold_ok;
+
+    for (genvar p = 0; p < 2; p++) begin : g_bank
+      logic [IW:0] next;
+
+      assign next = {has_older[check_last_id[p]], older_id[check_last_id[p]]};
+      assign data_ready[p] = data_count[p] != '0;
+      assign bank_progress_ok[p] = (bank_done[p] == check_done[p])
+          && !(check_done[p] && check_started[p])
+          && (!(check_done[p] || check_started[p]) || (head_needs[p] && (seg_count != '0)))
+          && (!check_started[p] || ((CNT_W'(check_last_id[p]) < layer_n)
+              && (bin_index_t'(layer[check_last_id[p]].bin) == bank_bin(
+          head, 1'(p)
+      )) && next[IW]));
+    end
+
+    assign hold_ok = !hold || ((seg_count != '0) && (offer_held != '0)
+        && ((offer_held & ~(head_needs & ~bank_done & data_ready)) == '0));
+    assign progress_ok = (&bank_progress_ok) && hold_ok && !phase
+        && ((queue_count == '0) || ((check_done | ~head_needs) != 2'b11));
+  end else begin : g_lane_progress
+    logic          check_phase;
+    logic          started_any;
+    logic [IW-1:0] last_id;
+    logic [  IW:0] next;
+
+    assign check_phase = |check_done;
+    assign started_any = |check_started;
+    assign last_id = check_last_id[current_bank];
+    assign next = {has_older[last_id], older_id[last_id]};
+    assign progress_ok = (phase == check_phase) && !hold && (bank_done == '0)
+        && (check_done != 2'b11) && (check_started != 2'b11)
+        && (!(check_phase || started_any) || (seg_count != '0))
+        && (!check_phase || ((queue_count != '0) && head.rd_k && head.rd_km1
+            && (check_done == (current_bank ? 2'b01 : 2'b10))))
+        && (!started_any || ((queue_count != '0) && (check_started[current_bank])
+            && (check_last_id[0] == check_last_id[1]) && (CNT_W'(last_id) < layer_n)
+            && (bin_index_t'(layer[last_id].bin) == current_bin) && next[IW]));
   end
 
   // CHAINS PER BANK
@@ -286,9 +328,9 @@ module lst_store_reader_inv
       job_t                   tag;
 
       // what the reader has returned
-      done = check_phase && (current_bank != 1'(p));
-      id   = check_last_id;
-      if ((queue_count != '0) && (current_bank == 1'(p)) && check_started) begin
+      done = check_done[p];
+      id   = check_last_id[p];
+      if ((queue_count != '0) && check_started[p]) begin
         cont = 1'b1;
         job  = '0;
       end else begin

@@ -108,6 +108,7 @@ module store_bench
   lst_store_check #(
       .CFG    (CFG),
       .READERS(READERS),
+      .LANES  (LANE_READERS),
       .DEPTH  (QUEUE)
   ) u_check (
       .clk         (clk),
@@ -131,10 +132,30 @@ module store_bench
   if (HITS * 64 <= 4096) begin : g_shape
     for (genvar r = 0; r < (READER_INVARIANTS ? READERS : 0); r++) begin : g_reader
       localparam int unsigned C = reader_copy(COPIES, LANE_READERS, r);
+      localparam bit PAIR = r >= LANE_READERS;
+
+      // response merge state of a lane or a pair reader
+      logic       phase;
+      logic [1:0] bank_done;
+      logic       hold;
+      logic [1:0] offer_held;
+
+      if (PAIR) begin : g_pair
+        assign phase      = 1'b0;
+        assign bank_done  = u_dut.g_reader[r].u_reader.g_pair.bank_done_q;
+        assign hold       = u_dut.g_reader[r].u_reader.g_pair.hold_q;
+        assign offer_held = u_dut.g_reader[r].u_reader.g_pair.offer_q;
+      end else begin : g_lane
+        assign phase      = u_dut.g_reader[r].u_reader.g_lane.phase_q;
+        assign bank_done  = '0;
+        assign hold       = 1'b0;
+        assign offer_held = '0;
+      end
 
       lst_store_reader_inv #(
           .CFG  (CFG),
-          .DEPTH(QUEUE)
+          .DEPTH(QUEUE),
+          .PAIR (PAIR)
       ) u_inv (
           .clk(clk),
           .rst_n(rst_n),
@@ -144,9 +165,9 @@ module store_bench
           .hits(shadow_hits),
           .requests(u_check.g_reader[r].queue_q),
           .queue_count(u_check.g_reader[r].count_q),
-          .check_phase(u_check.g_reader[r].phase_q),
-          .check_started(u_check.g_reader[r].started_q),
-          .check_last_id(u_check.g_reader[r].last_id_q),
+          .check_started(u_check.g_reader[r].bank_started),
+          .check_last_id(u_check.g_reader[r].bank_last_id),
+          .check_done(u_check.g_reader[r].bank_done),
           .queue_pop(u_check.g_reader[r].pop),
           .req_mem({
             u_dut.g_reader[r].u_reader.u_req_fifo.mem[3],
@@ -167,7 +188,10 @@ module store_bench
           .seg_rd_ptr(u_dut.g_reader[r].u_reader.u_seg_fifo.rd_ptr),
           .seg_wr_ptr(u_dut.g_reader[r].u_reader.u_seg_fifo.wr_ptr),
           .seg_count(u_dut.g_reader[r].u_reader.u_seg_fifo.count),
-          .phase(u_dut.g_reader[r].u_reader.phase_q),
+          .phase(phase),
+          .bank_done(bank_done),
+          .hold(hold),
+          .offer_held(offer_held),
           .dispatch(u_dut.g_reader[r].u_reader.dispatch),
           .need(u_dut.g_reader[r].u_reader.need),
           .chain_mem({
@@ -333,6 +357,7 @@ module store_bench
   // READERS
   request_list_t req_list[READERS];
   expect_list_t expect_q[READERS];
+  int req_size[READERS][$];  // hits of each accepted request still to come
 
   int unsigned read_mode[READERS];
   int unsigned req_percent[READERS];  // chance of a new request in a cycle
@@ -345,6 +370,7 @@ module store_bench
   longint rsp_final[READERS];
   longint req_first[READERS];  // first accepted request
   longint requests_done[READERS];
+  longint two_hit[READERS];  // responses with a hit of each bank
   longint bank_reads[COPIES][2];  // RAM reads by copy and bank
   // The busy window of a copy runs from its first to its last RAM read, so
   // that the fixed request latency does not count against a short burst
@@ -396,6 +422,66 @@ module store_bench
     return request;
   endfunction
 
+  logic        [READERS-1:0] rsp_wait_q;
+  lst_rdpair_t               rsp_held_q [READERS];
+
+  // A lane takes its hits one at a time in hit 0, in the documented order
+  task automatic check_lane_response(input int r);
+    expect_t want = expect_q[r].pop_front();
+    if (rd_rsp[r].valid !== 2'b01 || rd_rsp[r].hit[0] !== want.hit
+        || rd_rsp[r].last !== want.last) begin
+      error($sformatf(
+            "reader %0d got valid %b id %0d bin %0d last %0d, expected id %0d bin %0d last %0d",
+            r,
+            rd_rsp[r].valid,
+            rd_rsp[r].hit[0].id,
+            rd_rsp[r].hit[0].bin,
+            rd_rsp[r].last,
+            want.hit.id,
+            want.hit.bin,
+            want.last
+            ));
+    end
+    req_size[r][0]--;
+    if (req_size[r][0] == 0) void'(req_size[r].pop_front());
+  endtask
+
+  // A projection reader takes any hits of its head request that are still
+  // due, at most one of each bank, each exactly once, in any order
+  task automatic check_pair_response(input int r);
+    int left = req_size[r][0];
+    if (rd_rsp[r].valid == 2'b00) error($sformatf("reader %0d response without a hit", r));
+    for (int p = 0; p < 2; p++) begin
+      int found = -1;
+      if (!rd_rsp[r].valid[p]) continue;
+      if (int'(rd_rsp[r].hit[p].bin[0]) != p) begin
+        error($sformatf("reader %0d bank %0d carried a hit of bin %0d", r, p, rd_rsp[r].hit[p].bin));
+      end
+      for (int i = 0; i < left; i++) begin
+        if (found < 0 && expect_q[r][i].hit === rd_rsp[r].hit[p]) found = i;
+      end
+      if (found < 0) begin
+        error($sformatf(
+              "reader %0d bank %0d got id %0d bin %0d, not due in its read", r, p,
+              rd_rsp[r].hit[p].id, rd_rsp[r].hit[p].bin));
+      end else begin
+        expect_q[r].delete(found);
+        left--;
+      end
+    end
+    if (rd_rsp[r].last !== (left == 0)) begin
+      error($sformatf("reader %0d last %0d with %0d hits of the read still due", r,
+                      rd_rsp[r].last, left));
+    end
+    if (rd_rsp[r].last) begin
+      // hits the design left out are dropped with the read
+      for (int i = 0; i < left; i++) void'(expect_q[r].pop_front());
+      void'(req_size[r].pop_front());
+    end else begin
+      req_size[r][0] = left;
+    end
+  endtask
+
   // The reset net can start low without a falling edge, so the first reset
   // edge may find the store's flops not yet reset
   logic reset_held = 1'b0;
@@ -411,41 +497,39 @@ module store_bench
         rd_req_valid[r] <= 1'b0;
         rd_req[r]       <= '0;
         rd_rsp_ready[r] <= 1'b0;
+        rsp_wait_q[r]   <= 1'b0;
       end else begin
         // responses
         if (rd_rsp_valid[r] && expect_q[r].size() == 0) begin
           error($sformatf("reader %0d response without a request", r));
         end else if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
-          automatic expect_t want = expect_q[r].pop_front();
-          if (rd_rsp[r].valid !== 2'b01 || rd_rsp[r].hit[0] !== want.hit
-              || rd_rsp[r].last !== want.last) begin
-            error($sformatf(
-                  "reader %0d got valid %b id %0d bin %0d last %0d, expected id %0d bin %0d last %0d",
-                  r,
-                  rd_rsp[r].valid,
-                  rd_rsp[r].hit[0].id,
-                  rd_rsp[r].hit[0].bin,
-                  rd_rsp[r].last,
-                  want.hit.id,
-                  want.hit.bin,
-                  want.last
-                  ));
-          end
+          if (r < int'(LANE_READERS)) check_lane_response(r);
+          else check_pair_response(r);
           if (rsp_hits[r] == 0) rsp_first[r] = cycle;
           rsp_final[r] = cycle;
-          rsp_hits[r]++;
+          rsp_hits[r] += $countones(rd_rsp[r].valid);
+          if (rd_rsp[r].valid == 2'b11) two_hit[r]++;
           if (rd_rsp[r].last) requests_done[r]++;
-          checked_hits++;
+          checked_hits += $countones(rd_rsp[r].valid);
           if (rd_rsp[r].last) checked_requests++;
         end
+
+        // a waiting response holds still
+        if (rsp_wait_q[r] && !rd_flush && (!rd_rsp_valid[r] || rd_rsp[r] !== rsp_held_q[r])) begin
+          error($sformatf("reader %0d changed a response that waited for ready", r));
+        end
+        rsp_wait_q[r] <= rd_rsp_valid[r] && !rd_rsp_ready[r] && !rd_flush;
+        rsp_held_q[r] <= rd_rsp[r];
 
         // requests
         if (rd_flush) begin
           expect_q[r].delete();
+          req_size[r].delete();
         end else if (rd_req_valid[r] && rd_req_ready[r]) begin
           automatic expect_list_t more = expect_request(proc_buf, rd_req[r]);
           if (req_first[r] < 0) req_first[r] = cycle;
           foreach (more[i]) expect_q[r].push_back(more[i]);
+          req_size[r].push_back(more.size());
         end
 
         if (rd_req_valid[r] && !rd_req_ready[r] && !rd_flush) begin
@@ -493,6 +577,34 @@ module store_bench
                   ),
                   served
                   ));
+          end
+        end
+      end
+    end
+  end
+
+  // TURN WAITS
+  // Consecutive cycles in which a reader asks for a lookup port or a bank
+  // without a grant, against R - 1 cycles for R readers on its copy
+  int wait_now [READERS][3];  // lookup, bank 0, bank 1
+  int wait_most[READERS][3];
+
+  always @(posedge clk) begin
+    for (int r = 0; r < READERS; r++) begin
+      logic [2:0] want;
+      logic [2:0] served;
+      want   = {u_dut.reader_req[r], u_dut.lookup_need[r] != '0};
+      served = {u_dut.reader_grant[r], u_dut.lookup_grant[r]};
+      for (int a = 0; a < 3; a++) begin
+        if (!rst_n || !want[a] || served[a]) begin
+          wait_now[r][a] = 0;
+        end else begin
+          wait_now[r][a]++;
+          if (wait_now[r][a] > wait_most[r][a]) wait_most[r][a] = wait_now[r][a];
+          if (wait_now[r][a] == copy_share(r)) begin
+            error($sformatf("reader %0d waited %0d cycles for %s with %0d readers on its copy", r,
+                            wait_now[r][a], (a == 0) ? "a lookup port" : $sformatf(
+                            "bank %0d", a - 1), copy_share(r)));
           end
         end
       end
@@ -643,6 +755,7 @@ module store_bench
       rsp_hits[r]      = 0;
       req_first[r]     = -1;
       requests_done[r] = 0;
+      two_hit[r]       = 0;
       if (read_mode[r] == READ_RANDOM && occupied.size() == 0) req_left[r] = 0;
       if (read_mode[r] == READ_BANK0 && occupied_even.size() == 0) req_left[r] = 0;
     end
@@ -657,6 +770,26 @@ module store_bench
       rsp_percent[r] = rsp_low + rnd() % (rsp_high - rsp_low + 1);
     end
     launch(req_pct);
+  endtask
+
+  function automatic bit two_hit_waiting();
+    for (int r = int'(LANE_READERS); r < READERS; r++) begin
+      if (rd_rsp_valid[r] && rd_rsp[r].valid == 2'b11) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // K/K-1 requests over every pair of occupied neighbouring bins, in a random order
+  task automatic list_pairs(input int r, input bit b, input int n);
+    int pairs[$];
+    for (int bin = 1; bin < int'(BINS); bin++) begin
+      if (model_occupied(b, bin) && model_occupied(b, bin - 1)) pairs.push_back(bin);
+    end
+    req_list[r].delete();
+    for (int i = 0; i < n && pairs.size() > 0; i++) begin
+      automatic int bin = pairs[rnd()%pairs.size()];
+      req_list[r].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b1});
+    end
   endtask
 
   function automatic bit readers_busy();
@@ -783,6 +916,7 @@ module store_bench
       read_mode[r] = READ_OFF;
       req_left[r]  = 0;
       expect_q[r].delete();
+      req_size[r].delete();
     end
     repeat (3) @(negedge clk);
 
@@ -1046,6 +1180,20 @@ module store_bench
     wait_readers();
     print_busy("reader 0 alone, K/K-1 pairs");
     if (rate(0) < 0.99) error("one reader alone on K/K-1 pairs below one hit per cycle");
+    // A projection reader takes a hit of each bank a cycle
+    if (READERS > LANE_READERS) begin
+      req_list[READERS-1].delete();
+      for (int bin = 1; bin < int'(BINS); bin += 2) begin
+        if (model_occupied(1'b0, bin) && model_occupied(1'b0, bin - 1)) begin
+          req_list[READERS-1].push_back('{bin: bin_t'(bin), rd_k: 1'b1, rd_km1: 1'b1});
+        end
+      end
+      start_one(READERS - 1, 100);
+      wait_readers();
+      $display("%s: projection reader %0d alone, K/K-1 pairs: %0.3f hits per cycle", NAME,
+               READERS - 1, rate(READERS - 1));
+      if (rate(READERS - 1) < 1.9) error("projection reader alone below two hits per cycle");
+    end
     end_test("throughput of one reader", mark);
 
     // Two readers on separate banks, then every reader on the same bins
@@ -1086,9 +1234,11 @@ module store_bench
       launch(100);
       wait_readers();
       print_busy("every reader on the same K/K-1 pairs");
-      // One reader takes at most one hit per cycle from its copy
+      // A lane alone on its copy takes one hit per cycle, a projection reader two
       for (int c = 0; c < COPIES; c++) begin
-        if (busy(c, 0) + busy(c, 1) < ((copy_share(copy_member(c)) > 1) ? 1.9 : 0.95)) begin
+        automatic bit lane_alone = (copy_share(copy_member(c)) == 1)
+            && (copy_member(c) < int'(LANE_READERS));
+        if (busy(c, 0) + busy(c, 1) < (lane_alone ? 0.95 : 1.9)) begin
           error($sformatf("shared banks of copy %0d below one hit per cycle per bank", c));
         end
       end
@@ -1129,6 +1279,70 @@ module store_bench
       end_test("stalled readers do not hold the bank", mark);
     end
 
+    // Projection readers beside lanes on K/K-1 pairs of occupied bins
+    if (READERS > LANE_READERS) begin
+      begin_test(mark);
+      stop_processing();
+      clear_buffer(1'b0);
+      fill_buffer(1'b0, HITS, FILL_RANDOM, 12 % BINS, 0, 1'b0);
+      start_processing(1'b0);
+      for (int r = 0; r < READERS; r++) begin
+        list_pairs(r, 1'b0, 40);
+        read_mode[r]   = READ_LIST;
+        req_left[r]    = req_list[r].size();
+        rsp_percent[r] = 50 + rnd() % 51;
+      end
+      launch(80);
+      wait_readers();
+      print_busy("K/K-1 pairs, projection readers beside lanes");
+      for (int r = int'(LANE_READERS); r < READERS; r++) begin
+        automatic int lanes_beside = 0;
+        for (int i = 0; i < int'(LANE_READERS); i++) lanes_beside += int'(copy_of(i) == copy_of(r));
+        $display("%s: projection reader %0d beside %0d lanes on copy %0d: %0d two-hit responses, %0.3f hits per cycle",
+                 NAME, r, lanes_beside, copy_of(r), two_hit[r], rate(r));
+        if (two_hit[r] == 0) error($sformatf("projection reader %0d got no two-hit response", r));
+      end
+      end_test("two-hit responses beside lanes", mark);
+
+      // A flush while a two-hit response is offered, then reads resume
+      begin_test(mark);
+      stop_processing();
+      clear_buffer(1'b1);
+      fill_buffer(1'b1, HITS / 2, FILL_ONE_BIN, 10, 0, 1'b0);
+      fill_buffer(1'b1, HITS - HITS / 2, FILL_ONE_BIN, 11, 0, 1'b0);
+      start_processing(1'b1);
+      for (int round = 0; round < 4; round++) begin
+        automatic int waited = 0;
+        for (int r = 0; r < READERS; r++) begin
+          req_list[r].delete();
+          repeat (4) req_list[r].push_back('{bin: bin_t'(11), rd_k: 1'b1, rd_km1: 1'b1});
+          read_mode[r]   = READ_LIST;
+          req_left[r]    = req_list[r].size();
+          rsp_percent[r] = 20 + rnd() % 41;
+        end
+        launch(100);
+        @(negedge clk);
+        while (!two_hit_waiting() && waited < 400) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (!two_hit_waiting()) error("no two-hit response to flush");
+        idle_cycles(int'(rnd() % 2));
+        rd_flush = 1'b1;
+        for (int r = 0; r < READERS; r++) req_left[r] = 0;
+        @(negedge clk);
+        rd_flush = 1'b0;
+        if (rd_rsp_valid != '0) error("response valid in the cycle after a flush");
+        for (int r = 0; r < READERS; r++) begin
+          if (expect_q[r].size() != 0) error($sformatf("flush left expected hits of reader %0d", r));
+        end
+        idle_cycles(2);
+      end
+      start_all(READ_RANDOM, 60, 100, 30, 100);
+      wait_readers();
+      end_test("flush during a two-hit response", mark);
+    end
+
     // Random soak over several buffer swaps
     begin_test(mark);
     for (int event_index = 0; event_index < 8; event_index++) begin
@@ -1148,6 +1362,26 @@ module store_bench
       wait_readers();
     end
     end_test("random soak over buffer swaps", mark);
+
+    // Longest waits seen in the whole run, against the bound
+    begin_test(mark);
+    for (int r = 0; r < READERS; r++) begin
+      $display("%s: reader %0d of %0d on copy %0d waited at most %0d, %0d and %0d cycles for a lookup port, bank 0 and bank 1",
+               NAME, r, copy_share(r), copy_of(r), wait_most[r][0], wait_most[r][1], wait_most[r][2]);
+    end
+    // every reader asked for bank 0 at full rate in one scenario, so each
+    // shared copy must have reached its bound there
+    for (int c = 0; c < COPIES; c++) begin
+      automatic int most = 0;
+      for (int r = 0; r < READERS; r++) begin
+        if (copy_of(r) == c && wait_most[r][1] > most) most = wait_most[r][1];
+      end
+      if (most != copy_share(copy_member(c)) - 1) begin
+        error($sformatf("copy %0d: longest bank 0 wait %0d cycles, expected exactly %0d", c, most,
+                        copy_share(copy_member(c)) - 1));
+      end
+    end
+    end_test("wait bound per reader", mark);
 
     if (COPIES > 1) begin
       begin_test(mark);
