@@ -35,7 +35,8 @@ module lst_store_layout
   localparam int unsigned COPIES = 32'(CFG_MINIMAL.read_copies[0]);
 
   // Layer 1 of the minimal build has the most readers of any shipped store,
-  // four lanes and two projection ways on two copies, and a seed list
+  // its engine's lanes and the other engine's projection ways with their
+  // two-hit responses. The seed list is placed as well.
   lst_store #(
       .CFG         (CFG),
       .SEED_LIST   (1'b1),
