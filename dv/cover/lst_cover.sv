@@ -29,12 +29,12 @@ module lst_cover
     input lst_evstat_t               stat,
 
     // store readers, engine A at index 0
-    input logic       [1:0][              1:0][CFG.lanes-1:0] xy_rsp_valid,
-    input logic       [1:0][              1:0][CFG.lanes-1:0] xy_rsp_ready,
-    input lst_rdrsp_t [1:0][              1:0][CFG.lanes-1:0] xy_rsp,
-    input logic       [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp_valid,
-    input logic       [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp_ready,
-    input lst_rdrsp_t [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp
+    input logic        [1:0][              1:0][CFG.lanes-1:0] xy_rsp_valid,
+    input logic        [1:0][              1:0][CFG.lanes-1:0] xy_rsp_ready,
+    input lst_rdrsp_t  [1:0][              1:0][CFG.lanes-1:0] xy_rsp,
+    input logic        [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp_valid,
+    input logic        [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp_ready,
+    input lst_rdpair_t [1:0][CFG.proj_ways-1:0][          2:0] proj_rsp
 );
 
   localparam int unsigned WIN_LAST = CFG.window_size - 1;
@@ -224,8 +224,8 @@ module lst_cover
       end
       for (int w = 0; w < int'(WAYS); w++) begin
         if (proj_rsp_valid[1-own][w][role] && proj_rsp_ready[1-own][w][role]) begin
-          copy_busy[j][reader_copy(int'(CFG.read_copies[j]), lanes, lanes+w)][
-              proj_rsp[1-own][w][role].hit.bin[0]] = 1'b1;
+          copy_busy[j][reader_copy(int'(CFG.read_copies[j]), lanes, lanes+w)] |=
+              proj_rsp[1-own][w][role].valid;
         end
       end
     end

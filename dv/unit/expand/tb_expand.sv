@@ -99,6 +99,7 @@ module tb_expand
   logic [1:0] real_rsp_valid;
   logic [1:0] real_rsp_ready;
   lst_rdrsp_t [1:0] real_rsp;
+  lst_rdpair_t [1:0] real_pair;
   logic [1:0] fill_valid;
   lst_fill_t [1:0] fill;
   logic fill_clear;
@@ -226,8 +227,9 @@ module tb_expand
   for (genvar l = 0; l < 2; l++) begin : g_real
     // verilator lint_off PINCONNECTEMPTY
     lst_store #(
-        .CFG    (CFG),
-        .READERS(1)
+        .CFG         (CFG),
+        .READERS     (1),
+        .LANE_READERS(1)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -245,12 +247,15 @@ module tb_expand
         .rd_req      (rd_req[l]),
         .rd_rsp_valid(real_rsp_valid[l]),
         .rd_rsp_ready(real_rsp_ready[l]),
-        .rd_rsp      (real_rsp[l]),
+        .rd_rsp      (real_pair[l]),
         .seed_rd_en  (1'b0),
         .seed_rd_idx ('0),
         .seed_rd_hit ()
     );
     // verilator lint_on PINCONNECTEMPTY
+
+    assign real_rsp[l].hit  = real_pair[l].hit[0];
+    assign real_rsp[l].last = real_pair[l].last;
   end
 
   // CLOCK AND WATCHDOG
