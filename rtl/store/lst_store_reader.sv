@@ -2,12 +2,12 @@
 module lst_store_reader
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG = CFG_DEFAULT,
-    parameter bit PAIR = 1'b0,  // a projection reader, up to a hit of each bank a response
-    parameter type req_t = lst_rdreq_t,
-    parameter type rsp_t = lst_rdpair_t,
-    localparam int unsigned BW = $clog2(CFG.bin_count),
-    localparam int unsigned IW = $clog2(CFG.hit_count)
+    parameter  lst_cfg_t    CFG   = CFG_DEFAULT,
+    parameter  bit          PAIR  = 1'b0,                   // projection reader, two-hit responses
+    parameter  type         req_t = lst_rdreq_t,
+    parameter  type         rsp_t = lst_rdpair_t,
+    localparam int unsigned BW    = $clog2(CFG.bin_count),
+    localparam int unsigned IW    = $clog2(CFG.hit_count)
 ) (
     input logic clk,
     input logic rst_n,

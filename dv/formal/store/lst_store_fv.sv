@@ -4,7 +4,7 @@ module lst_store_fv
 #(
     parameter int unsigned READERS      = 3,
     parameter int unsigned COPIES       = 2,
-    parameter int unsigned LANE_READERS = 2,
+    parameter int unsigned LANE_READERS = 2,  // reader 2 takes two-hit responses
     parameter int unsigned PART         = 0   // see PROOF PARTS
 ) (
     input logic                     clk,
