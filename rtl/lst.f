@@ -21,6 +21,7 @@ engine/lst_expand_hits.sv
 engine/lst_expand_trip.sv
 engine/lst_expand.sv
 engine/lst_expand_par.sv
+engine/lst_project_search.sv
 engine/lst_project_way.sv
 engine/lst_project.sv
 engine/lst_lane.sv

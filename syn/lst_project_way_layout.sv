@@ -23,12 +23,12 @@ module lst_project_way_layout
     output logic      in_ready,
     input  lst_trip_t in,
 
-    output logic       [2:0] rd_req_valid,
-    input  logic       [2:0] rd_req_ready,
-    output lst_rdreq_t [2:0] rd_req,
-    input  logic       [2:0] rd_rsp_valid,
-    output logic       [2:0] rd_rsp_ready,
-    input  lst_rdrsp_t [2:0] rd_rsp,
+    output logic        [2:0] rd_req_valid,
+    input  logic        [2:0] rd_req_ready,
+    output lst_rdreq_t  [2:0] rd_req,
+    input  logic        [2:0] rd_rsp_valid,
+    output logic        [2:0] rd_rsp_ready,
+    input  lst_rdpair_t [2:0] rd_rsp,
 
     output logic      out_valid,
     input  logic      out_ready,

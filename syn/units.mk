@@ -13,8 +13,9 @@ LST_UNIT_FILES_pse         = engine/lst_pse.sv
 LST_UNIT_FILES_expand      = engine/lst_expand_plan.sv engine/lst_expand_hits.sv \
                              engine/lst_expand_trip.sv engine/lst_expand.sv
 LST_UNIT_FILES_expand_par  = engine/lst_expand_par.sv
-LST_UNIT_FILES_project_way = engine/lst_project_way.sv
-LST_UNIT_FILES_project     = engine/lst_project_way.sv engine/lst_project.sv
+LST_UNIT_FILES_project_way = engine/lst_project_search.sv engine/lst_project_way.sv
+LST_UNIT_FILES_project     = engine/lst_project_search.sv engine/lst_project_way.sv \
+                             engine/lst_project.sv
 LST_UNIT_FILES_store       = store/lst_store_reader.sv store/lst_store.sv
 
 # Flops that stand in for the engine table register and the store bitmaps

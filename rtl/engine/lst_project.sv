@@ -5,7 +5,7 @@ module lst_project
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
     parameter bit       ENGINE = 1'b0,
     parameter type      req_t  = lst_rdreq_t,
-    parameter type      rsp_t  = lst_rdrsp_t
+    parameter type      rsp_t  = lst_rdpair_t
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -128,8 +128,8 @@ module lst_project
     if (stage_take) stage <= pick;
   end
 
-  assign out_valid = stage_valid;
-  assign out       = stage;
+  assign out_valid  = stage_valid;
+  assign out        = stage;
 
   // DROPS
   assign drop_valid = way_valid & way_drop;

@@ -1,11 +1,11 @@
-// One projection way: prediction, bin reads and best-hit search for one triplet stream.
+// One projection way: prediction, span clip, three layer searches and their join.
 module lst_project_way
   import lst_pkg::*;
 #(
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
     parameter bit       ENGINE = 1'b0,
     parameter type      req_t  = lst_rdreq_t,
-    parameter type      rsp_t  = lst_rdrsp_t
+    parameter type      rsp_t  = lst_rdpair_t
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -31,7 +31,7 @@ module lst_project_way
     output logic      out_valid,
     input  logic      out_ready,
     output lst_cand_t out,
-    output logic      out_drop   // a triplet under the minimum hit count, no candidate
+    output logic      out_drop    // a triplet under the minimum hit count, no candidate
 );
 
   localparam int unsigned PROJ = 3;
@@ -48,13 +48,10 @@ module lst_project_way
   localparam int unsigned ROWS = 2 * PAR_W + 2;  // two products, the offset and a constant
   localparam int unsigned NEAR_PHI_W = PHI_W + 2;  // predictions as the hit search keeps them
   localparam int unsigned NEAR_Z_W = Z_W + 2;
-  localparam int unsigned DPHI_W = NEAR_PHI_W + 1;
-  localparam int unsigned DZ_W = NEAR_Z_W + 1;
   localparam int unsigned LOW_W = 12;  // signed first bin of the span once in range
-  localparam int unsigned JOB_DEPTH = 2;
-  localparam int unsigned TRACK_DEPTH = 8;
-  localparam int unsigned RESULT_DEPTH = 4;
+  localparam int unsigned CLIP_W = LOW_W + 1;
   localparam int unsigned TRIP_DEPTH = 12;
+  localparam int unsigned SEQ_W = $clog2(TRIP_DEPTH + 1);  // tells apart the queued triplets
   localparam int unsigned FRONT_STAGES = 6;  // items held ahead of the triplet queue
   localparam int unsigned STORE_DEPTH = 128;
   localparam int unsigned STORE_AW = $clog2(STORE_DEPTH);
@@ -70,14 +67,20 @@ module lst_project_way
   typedef logic signed [PRED_W-1:0] pred_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [CLIP_W-1:0] clip_t;
   typedef logic signed [OFF_W-1:0] off_t;
   typedef logic signed [NEAR_PHI_W-1:0] near_phi_t;
   typedef logic signed [NEAR_Z_W-1:0] near_z_t;
-  typedef logic signed [DPHI_W-1:0] dphi_t;
-  typedef logic signed [DZ_W-1:0] dz_t;
+  typedef logic [SEQ_W-1:0] seq_t;
 
   // What the pipeline and the join read of an item
   typedef struct packed {cnt_t seed_idx;} step_t;
+
+  typedef struct packed {
+    cnt_t            seed_idx;
+    logic [PROJ-1:0] search;    // layers with a bin to read
+    seq_t            seq;
+  } trip_t;
 
   // The rest of a triplet, kept in the store from entry to the join
   typedef struct packed {
@@ -105,18 +108,6 @@ module lst_project_way
     near_phi_t       phi;
     near_z_t         z;
   } job_t;
-
-  typedef struct packed {
-    logic      empty;  // no bin to read, the layer has no hit
-    logic      last;   // last read of the job
-    near_phi_t phi;
-    near_z_t   z;
-  } track_t;
-
-  typedef struct packed {
-    logic     found;
-    lst_hit_t hit;
-  } result_t;
 
   localparam int unsigned STORED_W = $bits(stored_t);
 
@@ -230,6 +221,8 @@ module lst_project_way
   logic                          diff_valid;
   step_t                         diff_item;
   diff_t     [    PROJ-1:0]      diff_phi;
+  diff_t     [    PROJ-1:0]      diff_low;  // low edge of the phi window
+  diff_t     [    PROJ-1:0]      diff_high;
   near_phi_t [    PROJ-1:0]      diff_near_phi;
   near_z_t   [    PROJ-1:0]      diff_near_z;
   logic                          diff_load;
@@ -238,6 +231,8 @@ module lst_project_way
   step_t                         low_item;
   logic      [    PROJ-1:0]      low_ok;
   low_t      [    PROJ-1:0]      low_bin;
+  low_t      [    PROJ-1:0]      clip_low;  // bins the phi window reaches
+  low_t      [    PROJ-1:0]      clip_high;
   near_phi_t [    PROJ-1:0]      low_near_phi;
   near_z_t   [    PROJ-1:0]      low_near_z;
   logic                          low_load;
@@ -245,13 +240,16 @@ module lst_project_way
   logic                          job_valid;
   step_t                         job_item;
   job_t      [    PROJ-1:0]      job;
+  logic      [    PROJ-1:0]      job_search;
   logic                          job_load;
   logic                          job_push;
+  seq_t                          seq_next;
 
-  logic      [    PROJ-1:0]      job_q_in_ready;
+  logic      [    PROJ-1:0]      search_in_ready;
+  logic      [    PROJ-1:0]      layer_ready;
   logic                          trip_q_in_ready;
   logic                          trip_q_valid;
-  step_t                         trip_q_head;
+  trip_t                         trip_q_head;
   logic                          trip_q_pop;
 
   // TRIPLET STORE
@@ -267,10 +265,18 @@ module lst_project_way
 
   // PER LAYER RESULTS
   logic      [    PROJ-1:0]      result_valid;
-  result_t   [    PROJ-1:0]      result;
-  logic                          result_pop;
+  logic      [    PROJ-1:0]      result_found;
+  lst_hit_t  [    PROJ-1:0]      result_hit;  // bin field unused
+  seq_t      [    PROJ-1:0]      result_seq;
+  logic      [    PROJ-1:0]      result_pop;
 
   // JOIN
+  logic      [    PROJ-1:0]      layer_done;  // the head triplet's result of the layer is in
+  // verilator lint_off UNUSEDSIGNAL
+  // Cycle probes: the join waits on the layer, the candidate waits on out
+  logic      [    PROJ-1:0]      join_wait;
+  logic                          cand_held;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          join_go;
   logic                          cand_valid;
   logic                          cand_drop;
@@ -282,7 +288,7 @@ module lst_project_way
   logic      [         2:0]      found_count;
 
   // HANDSHAKE
-  assign job_push   = job_valid && trip_q_in_ready && (&job_q_in_ready);
+  assign job_push   = job_valid && trip_q_in_ready && (&layer_ready);
   assign job_load   = !job_valid || job_push;
   assign low_load   = !low_valid || job_load;
   assign diff_load  = !diff_valid || low_load;
@@ -368,13 +374,28 @@ module lst_project_way
       diff_item   <= pred_item;
       diff_near_z <= pred_z;
       for (int k = 0; k < PROJ; k++) begin
-        diff_phi[k] <= diff_t'(pred_phi[k]) - diff_t'({1'b0, tab.ing[PROJ_BASE+k].phi_low});
+        diff_t offset;
+        diff_t win;
+        offset = diff_t'(pred_phi[k]) - diff_t'({1'b0, tab.ing[PROJ_BASE+k].phi_low});
+        win = diff_t'({1'b0, tab.proj[k].win_phi});
+        diff_phi[k] <= offset;
+        diff_low[k] <= offset - win;
+        diff_high[k] <= offset + win;
         diff_near_phi[k] <= near_phi_t'(clamp(pred_phi[k], NEAR_PHI_W));
       end
     end
   end
 
-  // STAGE 4: PREDICTED BIN AND FIRST BIN OF THE SPAN
+  // STAGE 4: PREDICTED BIN, FIRST BIN OF THE SPAN AND WINDOW BINS
+  // The window bounds are held to -1 .. bin_count rather than to the layer's
+  // bins, so that a window wholly past an edge still clips the span to
+  // nothing and one across an edge keeps bin 0 or the last bin.
+  function automatic low_t window_bin(input diff_t value);
+    if (value < -diff_t'(1)) return -low_t'(1);
+    if (value > diff_t'(CFG.bin_count)) return low_t'(CFG.bin_count);
+    return low_t'(value);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (low_load && diff_valid) begin
       low_item     <= diff_item;
@@ -383,17 +404,22 @@ module lst_project_way
       for (int k = 0; k < PROJ; k++) begin
         diff_t low;
         low = (diff_phi[k] >>> tab.ing[PROJ_BASE+k].shift) - diff_t'(RANGE_MAX);
-        low_ok[k]  <= (low >= -diff_t'(PAD)) && (low < diff_t'(CFG.bin_count));
-        low_bin[k] <= low_t'(low);
+        low_ok[k]    <= (low >= -diff_t'(PAD)) && (low < diff_t'(CFG.bin_count));
+        low_bin[k]   <= low_t'(low);
+        clip_low[k]  <= window_bin(diff_low[k] >>> tab.ing[PROJ_BASE+k].shift);
+        clip_high[k] <= window_bin(diff_high[k] >>> tab.ing[PROJ_BASE+k].shift);
       end
     end
   end
 
   // STAGE 5: OCCUPIED BINS OF THE SPAN
   for (genvar k = 0; k < PROJ; k++) begin : g_span
-    logic [EXT_IDX_W-1:0] ext_idx;
-    logic [     SPAN-1:0] window;
-    logic [     SPAN-1:0] in_range;
+    logic  [EXT_IDX_W-1:0] ext_idx;
+    logic  [     SPAN-1:0] window;
+    logic  [     SPAN-1:0] in_range;
+    logic  [     SPAN-1:0] in_clip;
+    clip_t                 clip_first;  // span positions of the window bounds
+    clip_t                 clip_last;
 
     assign ext_idx = EXT_IDX_W'(low_bin[k] + low_t'(PAD));
 
@@ -408,15 +434,19 @@ module lst_project_way
       window = shifted[SPAN-1:0];
     end
 
+    assign clip_first = clip_t'(clip_low[k]) - clip_t'(low_bin[k]);
+    assign clip_last  = clip_t'(clip_high[k]) - clip_t'(low_bin[k]);
+
     for (genvar j = 0; j < SPAN; j++) begin : g_range
       localparam int OFFSET = j - RANGE_MAX;
       assign in_range[j] = (OFFSET >= -int'(tab.proj[k].bin_range))
           && (OFFSET <= int'(tab.proj[k].bin_range));
+      assign in_clip[j] = (clip_first <= clip_t'(j)) && (clip_last >= clip_t'(j));
     end
 
     always_ff @(posedge clk) begin
       if (job_load && low_valid) begin
-        job[k].occ <= low_ok[k] ? (window & in_range) : '0;
+        job[k].occ <= low_ok[k] ? (window & in_range & in_clip) : '0;
         job[k].low <= low_bin[k];
         job[k].phi <= low_near_phi[k];
         job[k].z   <= low_near_z[k];
@@ -428,11 +458,27 @@ module lst_project_way
     if (job_load && low_valid) job_item <= low_item;
   end
 
+  for (genvar k = 0; k < PROJ; k++) begin : g_search_flag
+    assign job_search[k]  = (job[k].occ != '0);
+    assign layer_ready[k] = !job_search[k] || search_in_ready[k];
+  end
+
+  // Sequence numbers only let the assertions match results to triplets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_next <= '0;
+    end else if (flush) begin
+      seq_next <= '0;
+    end else if (job_push) begin
+      seq_next <= seq_next + 1'b1;
+    end
+  end
+
   // TRIPLET QUEUE
   // verilator lint_off PINCONNECTEMPTY
   // No queue in this unit needs its fill level
   lst_fifo #(
-      .T    (step_t),
+      .T    (trip_t),
       .DEPTH(TRIP_DEPTH)
   ) u_trip_q (
       .clk      (clk),
@@ -440,12 +486,13 @@ module lst_project_way
       .flush    (flush),
       .in_valid (job_push),
       .in_ready (trip_q_in_ready),
-      .in_data  (job_item),
+      .in_data  ('{seed_idx: job_item.seed_idx, search: job_search, seq: seq_next}),
       .out_valid(trip_q_valid),
       .out_ready(trip_q_pop),
       .out_data (trip_q_head),
       .count    ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // TRIPLET STORE
   // The fields that only the candidate needs wait in register-file macros
@@ -496,211 +543,70 @@ module lst_project_way
   end
 
   // LAYER SEARCH
+  // Each search holds as many jobs and as many results as the triplet queue
+  // holds triplets, so that no layer waits on a sibling before that queue is
+  // full.
   for (genvar k = 0; k < PROJ; k++) begin : g_layer
-    logic                job_q_valid;
-    logic                job_q_pop;
-    job_t                head;
-    logic     [SPAN-1:0] issued;
-    logic     [SPAN-1:0] pending;
-    logic     [  SPAN:0] pending_pad;
-    logic     [SPAN-1:0] lowest;
-    logic     [SPAN-1:0] served;
-    logic                pair;
-    logic     [     3:0] first;
-    logic                req_fire;
-    logic                req_last;
-    logic                empty_job;
-
-    logic                track_push;
-    logic                track_in_ready;
-    track_t              track_in;
-    logic                track_valid;
-    logic                track_pop;
-    track_t              track;
-
-    logic                pipe_en;
-    logic                take_hit;
-    logic                take_empty;
-    logic                c1_valid;
-    logic                c1_hit_valid;
-    logic                c1_fin;
-    lst_hit_t            c1_hit;
-    dphi_t               c1_dphi;
-    dz_t                 c1_dz;
-    logic                c2_valid;
-    logic                c2_hit_valid;
-    logic                c2_fin;
-    lst_hit_t            c2_hit;
-    phi_t                c2_adphi;
-    logic                c2_inside;
-    logic                best_valid;
-    lst_hit_t            best_hit;
-    phi_t                best_adphi;
-    logic                better;
-    logic                result_push;
-    logic                result_in_ready;
-    result_t             result_in;
-    dphi_t               adphi;
-    dz_t                 adz;
-
-    lst_fifo #(
-        .T    (job_t),
-        .DEPTH(JOB_DEPTH)
-    ) u_job_q (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (flush),
-        .in_valid (job_push),
-        .in_ready (job_q_in_ready[k]),
-        .in_data  (job[k]),
-        .out_valid(job_q_valid),
-        .out_ready(job_q_pop),
-        .out_data (head),
-        .count    ()
+    lst_project_search #(
+        .CFG       (CFG),
+        .req_t     (req_t),
+        .rsp_t     (rsp_t),
+        .SPAN      (SPAN),
+        .LOW_W     (LOW_W),
+        .PHI_PRED_W(NEAR_PHI_W),
+        .Z_PRED_W  (NEAR_Z_W),
+        .SEQ_W     (SEQ_W),
+        .DEPTH     (TRIP_DEPTH)
+    ) u_search (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (flush),
+        .win_phi     (tab.proj[k].win_phi),
+        .win_z       (tab.proj[k].win_z),
+        .bitmap      (bitmap[k]),
+        .in_valid    (job_push && job_search[k]),
+        .in_ready    (search_in_ready[k]),
+        .in_occ      (job[k].occ),
+        .in_low      (job[k].low),
+        .in_phi      (job[k].phi),
+        .in_z        (job[k].z),
+        .in_seq      (seq_next),
+        .rd_req_valid(rd_req_valid[k]),
+        .rd_req_ready(rd_req_ready[k]),
+        .rd_req      (rd_req[k]),
+        .rd_rsp_valid(rd_rsp_valid[k]),
+        .rd_rsp_ready(rd_rsp_ready[k]),
+        .rd_rsp      (rd_rsp[k]),
+        .out_valid   (result_valid[k]),
+        .out_ready   (result_pop[k]),
+        .out_found   (result_found[k]),
+        .out_id      (result_hit[k].id),
+        .out_phi     (result_hit[k].phi),
+        .out_z       (result_hit[k].z),
+        .out_seq     (result_seq[k])
     );
 
-    // Read issue, lowest pending bin first, paired with the next one
-    assign pending     = head.occ & ~issued;
-    assign pending_pad = {1'b0, pending};
-    assign empty_job   = (head.occ == '0);
-
-    always_comb begin
-      first = '0;
-      for (int j = SPAN - 1; j >= 0; j--) begin
-        if (pending[j]) first = 4'(j);
-      end
-    end
-
-    assign lowest = SPAN'(1) << first;
-    assign pair = pending_pad[first+1];
-    assign served = lowest | (pair ? (lowest << 1) : '0);
-    assign req_last = ((pending & ~served) == '0);
-
-    assign rd_req_valid[k] = job_q_valid && !empty_job && track_in_ready;
-    assign rd_req[k].bin = bin_t'(head.low + low_t'(first) + low_t'(pair));
-    assign rd_req[k].rd_k = 1'b1;
-    assign rd_req[k].rd_km1 = pair;
-    assign req_fire = rd_req_valid[k] && rd_req_ready[k];
-
-    assign track_push = req_fire || (job_q_valid && empty_job && track_in_ready);
-    assign job_q_pop = (req_fire && req_last) || (job_q_valid && empty_job && track_in_ready);
-    assign track_in = '{
-            empty: empty_job,
-            last: empty_job || req_last,
-            phi: head.phi,
-            z: head.z
-        };
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        issued <= '0;
-      end else if (flush) begin
-        issued <= '0;
-      end else if (req_fire) begin
-        issued <= req_last ? '0 : (issued | served);
-      end
-    end
-
-    lst_fifo #(
-        .T    (track_t),
-        .DEPTH(TRACK_DEPTH)
-    ) u_track_q (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (flush),
-        .in_valid (track_push),
-        .in_ready (track_in_ready),
-        .in_data  (track_in),
-        .out_valid(track_valid),
-        .out_ready(track_pop),
-        .out_data (track),
-        .count    ()
-    );
-
-    // Hit search, two stages then the running best
-    assign pipe_en         = result_in_ready;
-    assign rd_rsp_ready[k] = track_valid && !track.empty && pipe_en;
-    assign take_hit        = rd_rsp_valid[k] && rd_rsp_ready[k];
-    assign take_empty      = track_valid && track.empty && pipe_en;
-    assign track_pop       = take_empty || (take_hit && rd_rsp[k].last);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        c1_valid   <= 1'b0;
-        c2_valid   <= 1'b0;
-        best_valid <= 1'b0;
-      end else if (flush) begin
-        c1_valid   <= 1'b0;
-        c2_valid   <= 1'b0;
-        best_valid <= 1'b0;
-      end else if (pipe_en) begin
-        c1_valid <= take_hit || take_empty;
-        c2_valid <= c1_valid;
-        if (c2_valid) best_valid <= c2_fin ? 1'b0 : (best_valid || better);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (pipe_en) begin
-        c1_hit_valid <= take_hit;
-        c1_fin <= take_empty || (take_hit && rd_rsp[k].last && track.last);
-        c1_hit <= rd_rsp[k].hit;
-        c1_dphi <= dphi_t'({1'b0, rd_rsp[k].hit.phi}) - dphi_t'(track.phi);
-        c1_dz <= dz_t'(rd_rsp[k].hit.z) - dz_t'(track.z);
-
-        c2_hit_valid <= c1_hit_valid;
-        c2_fin <= c1_fin;
-        c2_hit <= c1_hit;
-        c2_adphi <= phi_t'(adphi);  // read only inside the window, where it fits
-        c2_inside    <= (adphi <= dphi_t'({1'b0, tab.proj[k].win_phi}))
-            && (adz <= dz_t'({1'b0, tab.proj[k].win_z}));
-      end
-      if (pipe_en && c2_valid && better) begin
-        best_hit   <= c2_hit;
-        best_adphi <= c2_adphi;
-      end
-    end
-
-    assign adphi = c1_dphi[DPHI_W-1] ? -c1_dphi : c1_dphi;
-    assign adz = c1_dz[DZ_W-1] ? -c1_dz : c1_dz;
-
-    // Hits of one job arrive in bin order, so a tie goes to the lower id
-    assign better = c2_hit_valid && c2_inside && (!best_valid || (c2_adphi < best_adphi)
-        || ((c2_adphi == best_adphi) && (c2_hit.id < best_hit.id)));
-
-    assign result_push = pipe_en && c2_valid && c2_fin;
-    assign result_in.found = better || best_valid;
-    assign result_in.hit = better ? c2_hit : best_hit;
-
-    lst_fifo #(
-        .T    (result_t),
-        .DEPTH(RESULT_DEPTH)
-    ) u_result_q (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (flush),
-        .in_valid (result_push),
-        .in_ready (result_in_ready),
-        .in_data  (result_in),
-        .out_valid(result_valid[k]),
-        .out_ready(result_pop),
-        .out_data (result[k]),
-        .count    ()
-    );
+    assign result_hit[k].bin = '0;
   end
 
-  // verilator lint_on PINCONNECTEMPTY
-
   // JOIN
+  // Triplets leave in entry order. A layer with nothing to read gives no
+  // result, and the join counts it as no hit.
+  for (genvar k = 0; k < PROJ; k++) begin : g_join
+    assign layer_done[k] = !trip_q_head.search[k] || result_valid[k];
+    assign join_wait[k]  = trip_q_valid && !layer_done[k];
+    assign result_pop[k] = join_go && trip_q_head.search[k];
+  end
+
   assign cand_load  = !cand_valid || out_ready;
-  assign join_go    = cand_load && trip_q_valid && (&result_valid);
+  assign cand_held  = cand_valid && !out_ready;
+  assign join_go    = cand_load && trip_q_valid && (&layer_done);
   assign trip_q_pop = join_go;
-  assign result_pop = join_go;
 
   always_comb begin
     found_count = 3'd3;
     for (int k = 0; k < PROJ; k++) begin
-      found_count = found_count + 3'(result[k].found);
+      found_count = found_count + 3'(trip_q_head.search[k] && result_found[k]);
     end
     // Every candidate has its three seed hits, so values below 3 never drop
     next_drop = (found_count < tab.min_hits);
@@ -723,8 +629,8 @@ module lst_project_way
     if (cand_load && join_go) begin
       cand_seed_idx <= trip_q_head.seed_idx;
       for (int k = 0; k < PROJ; k++) begin
-        cand_found[k] <= result[k].found;
-        cand_hit[k]   <= result[k].found ? result[k].hit : '0;
+        cand_found[k] <= trip_q_head.search[k] && result_found[k];
+        cand_hit[k]   <= (trip_q_head.search[k] && result_found[k]) ? result_hit[k] : '0;
       end
     end
   end
@@ -767,24 +673,6 @@ module lst_project_way
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar k = 0; k < PROJ; k++) begin : g_check
-    a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      rd_req_valid[k] && !rd_req_ready[k] |=> rd_req_valid[k] && $stable(
-        rd_req[k]
-    ));
-    a_named_bins_set :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      rd_req_valid[k] |-> bitmap[k][$clog2(
-        CFG.bin_count
-    )'(rd_req[k].bin)] && (!rd_req[k].rd_km1 || bitmap[k][$clog2(
-        CFG.bin_count
-    )'(rd_req[k].bin-1'b1)]));
-    a_bin_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      rd_req_valid[k] |-> 32'(rd_req[k].bin) < CFG.bin_count);
-  end
-
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid && $stable(
@@ -793,10 +681,18 @@ module lst_project_way
   // A bare end marker closes its seed hit in the engine and never enters a way
   a_no_bare :
   assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid |-> !in.none);
-  // A layer result waits in its queue only while its triplet does
   for (genvar k = 0; k < PROJ; k++) begin : g_join_check
+    // A layer result waits in its queue only while its triplet does
     a_result_has_trip :
     assert property (@(posedge clk) disable iff (!rst_n || flush) result_valid[k] |-> trip_q_valid);
+    // Each result taken belongs to the triplet at the head
+    a_result_of_head :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      result_pop[k] |-> result_valid[k] && result_seq[k] == trip_q_head.seq);
+    // A layer is held only once the triplet queue is full
+    a_layer_room :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      trip_q_in_ready |-> search_in_ready[k]);
   end
   a_in_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -806,6 +702,55 @@ module lst_project_way
   a_store_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(STORE_AW'(store_wr_ptr - store_rd_ptr)) <= FRONT_STAGES + TRIP_DEPTH);
+
+  localparam int unsigned BIN_IDX_W = $clog2(CFG.bin_count);
+
+  // Occupied bins of each job against the span and window bounds taken
+  // from the prediction at full width
+  pred_t [PROJ-1:0] check_diff_phi;
+  pred_t [PROJ-1:0] check_low_phi;
+  pred_t [PROJ-1:0] check_job_phi;
+
+  always_ff @(posedge clk) begin
+    if (diff_load && pred_valid) check_diff_phi <= pred_phi;
+    if (low_load && diff_valid) check_low_phi <= check_diff_phi;
+    if (job_load && low_valid) check_job_phi <= check_low_phi;
+  end
+
+  function automatic logic [SPAN-1:0] span_bins(input int k, input pred_t phi_pred);
+    longint            offset;
+    longint            win;
+    longint            predicted;
+    longint            first;
+    longint            last;
+    int                shift;
+    logic   [SPAN-1:0] occupied;
+    offset    = longint'(phi_pred) - longint'(tab.ing[PROJ_BASE+k].phi_low);
+    win       = longint'(tab.proj[k].win_phi);
+    shift     = int'(tab.ing[PROJ_BASE+k].shift);
+    predicted = offset >>> shift;
+    first     = (offset - win) >>> shift;
+    last      = (offset + win) >>> shift;
+    occupied  = '0;
+    for (int j = 0; j < SPAN; j++) begin
+      longint bin;
+      bin = predicted - longint'(RANGE_MAX) + longint'(j);
+      if (j >= int'(RANGE_MAX) - int'(tab.proj[k].bin_range)
+          && j <= int'(RANGE_MAX) + int'(tab.proj[k].bin_range)
+          && bin >= 0 && bin < longint'(CFG.bin_count) && bin >= first && bin <= last) begin
+        occupied[j] = bitmap[k][BIN_IDX_W'(bin)];
+      end
+    end
+    return occupied;
+  endfunction
+
+  for (genvar k = 0; k < PROJ; k++) begin : g_span_check
+    a_span_clipped :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      job_valid |-> job[k].occ == span_bins(
+        k, check_job_phi[k]
+    ));
+  end
 
   // Predictions against the plain sum of products
   function automatic pred_t plain_sum(input coef_t c0, input par_t p0, input coef_t c1,

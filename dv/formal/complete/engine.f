@@ -18,6 +18,7 @@ lst_expand_hits.sv
 lst_expand_trip.sv
 lst_expand.sv
 lst_expand_par.sv
+lst_project_search.sv
 lst_project_way.sv
 lst_project.sv
 lst_lane.sv

@@ -45,6 +45,7 @@ cutpoint -noscopeinfo w:*.u_way.g_part?*?.phi_part w:*.u_way.g_part?*?.z_part
 ../../../rtl/engine/lst_expand_trip.sv
 ../../../rtl/engine/lst_expand.sv
 ../../../rtl/engine/lst_expand_par.sv
+../../../rtl/engine/lst_project_search.sv
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv

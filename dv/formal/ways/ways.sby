@@ -52,6 +52,7 @@ opt_clean
 ../../../rtl/engine/lst_expand_trip.sv
 ../../../rtl/engine/lst_expand.sv
 ../../../rtl/engine/lst_expand_par.sv
+../../../rtl/engine/lst_project_search.sv
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv
