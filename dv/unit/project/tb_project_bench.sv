@@ -18,68 +18,70 @@ module tb_project_bench
   localparam int READERS = 3 * WAYS;
   localparam int SEEDS = 256;  // seed hit numbers of one phase
 
-  logic                         rst_n;
-  logic                         flush;
-  lst_eng_tab_t                 tab;
-  logic         [2:0][BINS-1:0] bitmap;
+  logic                              rst_n;
+  logic                              flush;
+  lst_eng_tab_t                      tab;
+  logic         [     2:0][BINS-1:0] bitmap;
   logic         [WAYS-1:0]           in_valid;
   logic         [WAYS-1:0]           in_ready;
   lst_trip_t    [WAYS-1:0]           in;
-  logic         [WAYS-1:0][2:0]      rd_req_valid;
-  logic         [WAYS-1:0][2:0]      rd_req_ready;
-  lst_rdreq_t   [WAYS-1:0][2:0]      rd_req;
-  logic         [WAYS-1:0][2:0]      rd_rsp_valid;
-  logic         [WAYS-1:0][2:0]      rd_rsp_ready;
-  lst_rdrsp_t   [WAYS-1:0][2:0]      rd_rsp;
-  logic                         out_valid;
-  logic                         out_ready;
-  lst_cand_t                    out;
+  logic         [WAYS-1:0][     2:0] rd_req_valid;
+  logic         [WAYS-1:0][     2:0] rd_req_ready;
+  lst_rdreq_t   [WAYS-1:0][     2:0] rd_req;
+  logic         [WAYS-1:0][     2:0] rd_rsp_valid;
+  logic         [WAYS-1:0][     2:0] rd_rsp_ready;
+  lst_rdpair_t  [WAYS-1:0][     2:0] rd_rsp;
+  logic                              out_valid;
+  logic                              out_ready;
+  lst_cand_t                         out;
   logic         [WAYS-1:0]           drop_valid;
   cnt_t         [WAYS-1:0]           drop_seed;
-  drop_count_t                  minhit_drop;
+  drop_count_t                       minhit_drop;
 
-  lst_hit_t                     hits          [3] [HITS];
-  int                           totals        [3];
-  hit_list_t                    lists         [3];
-  int                           latency_min;
-  int                           latency_max;
-  int                           req_stall;
-  int                           rsp_stall;
-  int                           store_errors  [READERS];
-  int                           store_requests[READERS];
-  int                           store_served  [READERS];
+  lst_hit_t                          hits          [      3] [HITS];
+  int                                totals        [      3];
+  hit_list_t                         lists         [      3];
+  int                                latency_min;
+  int                                latency_max;
+  int                                req_stall;
+  int                                rsp_stall;
+  int                                store_errors  [READERS];
+  int                                store_requests[READERS];
+  int                                store_served  [READERS];
 
   lst_project #(
       .CFG   (CFG),
       .ENGINE(ENGINE)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .tab          (tab),
-      .bitmap       (bitmap),
-      .in_valid     (in_valid),
-      .in_ready     (in_ready),
-      .in           (in),
-      .rd_req_valid (rd_req_valid),
-      .rd_req_ready (rd_req_ready),
-      .rd_req       (rd_req),
-      .rd_rsp_valid (rd_rsp_valid),
-      .rd_rsp_ready (rd_rsp_ready),
-      .rd_rsp       (rd_rsp),
-      .out_valid    (out_valid),
-      .out_ready    (out_ready),
-      .out          (out),
-      .drop_valid   (drop_valid),
-      .drop_seed    (drop_seed),
-      .minhit_drop  (minhit_drop)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .tab         (tab),
+      .bitmap      (bitmap),
+      .in_valid    (in_valid),
+      .in_ready    (in_ready),
+      .in          (in),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out         (out),
+      .drop_valid  (drop_valid),
+      .drop_seed   (drop_seed),
+      .minhit_drop (minhit_drop)
   );
 
   for (genvar r = 0; r < READERS; r++) begin : g_store
     localparam int W = r / 3;
     localparam int K = r % 3;
     tb_store_reader #(
-        .CFG(CFG)
+        .CFG  (CFG),
+        .PAIR (1'b1),
+        .rsp_t(lst_rdpair_t)
     ) u_store (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -119,27 +121,29 @@ module tb_project_bench
   // Candidates are expected by seed hit and item number, because ways
   // finish items out of order. A drop must come out of the way its item
   // went into.
-  lst_cand_t expected       [SEEDS] [int];
-  bit        sent           [SEEDS] [int];
-  int        drops_pending  [WAYS] [SEEDS];
-  int        item_high      [SEEDS];  // highest item number out of each seed hit
-  int        open_cands;
-  int        drops_expected;
-  int        drops_seen;
-  int        drops_most;  // largest drop count of one cycle
-  int        cands_seen;
-  int        found_layers;
-  int        ties_seen;
-  int        reorders;  // candidates out after a higher item of their seed hit
-  int        spread_seeds;  // seed hits whose items took more than one way
-  int        way_mask       [SEEDS];
-  int        accept_first;
-  int        accept_last;
-  int        accepts;
-  int        result_first;
-  int        second_cand;  // cycle of the second candidate out
-  int        result_last;
-  int        results;
+  lst_cand_t expected[SEEDS][int];
+  bit sent[SEEDS][int];
+  int drops_pending[WAYS][SEEDS];
+  int item_high[SEEDS];  // highest item number out of each seed hit
+  int open_cands;
+  int drops_expected;
+  int drops_seen;
+  int drops_most;  // largest drop count of one cycle
+  int cands_seen;
+  int found_layers;
+  int ties_seen;
+  int reorders;  // candidates out after a higher item of their seed hit
+  int spread_seeds;  // seed hits whose items took more than one way
+  int way_mask[SEEDS];
+  int accept_first;
+  int accept_last;
+  int accepts;
+  int result_first;
+  int second_cand;  // cycle of the second candidate out
+  int result_last;
+  int results;
+  longint bins_expected;  // occupied bins of the clipped spans of the items taken
+  longint bins_named;  // bins named by the reads
 
   function automatic string cand_text(input lst_cand_t c);
     string text;
@@ -169,6 +173,37 @@ module tb_project_bench
       item_high[s] = -1;
     end
     open_cands = 0;
+    bins_expected = 0;
+    bins_named = 0;
+  endfunction
+
+  // Occupied bins that the item's phi windows can reach inside its spans
+  function automatic int clipped_bins(input lst_trip_t t);
+    int count;
+    count = 0;
+    for (int k = 0; k < 3; k++) begin
+      longint phi_pred;
+      longint offset;
+      longint pb;
+      longint first;
+      longint last;
+      int layer;
+      int shift;
+      layer = layer_index(ENGINE, 3 + k);
+      shift = int'(tab.ing[layer].shift);
+      phi_pred = predict_phi(tab.proj[k].pred, t.par);
+      offset = phi_pred - longint'(tab.ing[layer].phi_low);
+      pb = offset >>> shift;
+      first = (offset - longint'(tab.proj[k].win_phi)) >>> shift;
+      last = (offset + longint'(tab.proj[k].win_phi)) >>> shift;
+      if (first < pb - longint'(tab.proj[k].bin_range))
+        first = pb - longint'(tab.proj[k].bin_range);
+      if (last > pb + longint'(tab.proj[k].bin_range)) last = pb + longint'(tab.proj[k].bin_range);
+      if (first < 0) first = 0;
+      if (last > longint'(BINS) - 1) last = longint'(BINS) - 1;
+      for (int b = int'(first); b <= int'(last); b++) count += int'(bitmap[k][b]);
+    end
+    return count;
   endfunction
 
   // Counts projection layers where two inside hits share the best residual
@@ -236,6 +271,7 @@ module tb_project_bench
               drops_expected++;
             end
             ties_seen += tie_count(in[w]);
+            bins_expected += longint'(clipped_bins(in[w]));
           end
         end
       end
@@ -270,6 +306,13 @@ module tb_project_bench
           check(s < SEEDS && drops_pending[w][s] > 0, $sformatf(
                 "drop of seed %0d out of way %0d, none expected there", s, w));
           if (s < SEEDS && drops_pending[w][s] > 0) drops_pending[w][s]--;
+        end
+      end
+      for (int w = 0; w < WAYS; w++) begin
+        for (int k = 0; k < 3; k++) begin
+          if (rd_req_valid[w][k] && rd_req_ready[w][k]) begin
+            bins_named += longint'(rd_req[w][k].rd_k) + longint'(rd_req[w][k].rd_km1);
+          end
         end
       end
       check(int'(minhit_drop) == $countones(drop_valid), $sformatf(
@@ -382,7 +425,7 @@ module tb_project_bench
   function automatic void add_seeds(ref trip_queue_t streams[WAYS], input int seeds,
                                     input int phi_lo, input int phi_hi);
     trip_queue_t items[SEEDS];
-    int          slot  [2];
+    int          slot [    2];
     int          next;
     for (int s = 0; s < seeds; s++) begin
       int count;
@@ -450,6 +493,10 @@ module tb_project_bench
     for (int r = 0; r < READERS; r++) begin
       check(store_errors[r] == 0, $sformatf("%s: reader %0d saw a bad request", phase, r));
     end
+    // Every occupied bin that a window reaches is read once, and no other
+    check(bins_named == bins_expected, $sformatf(
+          "%s: reads named %0d bins, the clipped spans hold %0d", phase, bins_named, bins_expected
+          ));
     clear_board();
   endtask
 
@@ -595,23 +642,177 @@ module tb_project_bench
     drops_most = 0;
     send(streams);
     drain(phase);
-    span = accept_last - accept_first + 1;
+    span  = accept_last - accept_first + 1;
     // The last few triplets of one way may trail those of the others
     least = (seeds * ITEMS + WAYS - 1) / WAYS;
     check(accepts == seeds * ITEMS && span <= least + 4, $sformatf(
-          "%s: %0d triplets taken in %0d cycles, at most %0d expected", phase, accepts, span,
-          least + 4));
-    drops = drops_seen - seen_before;
+          "%s: %0d triplets taken in %0d cycles, at most %0d expected",
+          phase,
+          accepts,
+          span,
+          least + 4
+          ));
+    drops   = drops_seen - seen_before;
     modeled = drops_expected - drops_before;
     check(drops == modeled && modeled == seeds * ITEMS, $sformatf(
-          "%s: %0d drops counted, %0d expected by the model, %0d triplets", phase, drops, modeled,
-          seeds * ITEMS));
+          "%s: %0d drops counted, %0d expected by the model, %0d triplets",
+          phase,
+          drops,
+          modeled,
+          seeds * ITEMS
+          ));
     check(drops_most >= WAYS, $sformatf(
           "%s: at most %0d drops in one cycle, %0d ways", phase, drops_most, WAYS));
-    $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d drops", ENGINE,
-             WAYS, phase, accepts, span, drops);
+    $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d drops", ENGINE, WAYS,
+             phase, accepts, span, drops);
     valid_percent = 70;
     ready_percent = 70;
+  endtask
+
+  // Phi windows across bin 0 and the last bin, and predictions outside 16
+  // bits whose low 16 bits would fall inside the layer. Layer window 1000,
+  // shift 3, range 2, and a phi window of 20, 4 and 40 strips per layer.
+  task automatic window_edges(input string phase);
+    localparam int STRIPS[5] = '{1004, 1029, 1040, 5080, 5095};
+    localparam int PREDS[11] = '{
+        1010,
+        1010 + 65536,
+        1010 - 65536,
+        990,
+        975,
+        1022,
+        1036,
+        1050,
+        5093,
+        5104,
+        5112
+    };
+    localparam int WINDOWS[3] = '{20, 4, 40};
+    trip_queue_t some[WAYS];
+    hit_list_t edge_hits[3];
+    random_tab();
+    for (int k = 0; k < 3; k++) begin
+      int layer;
+      layer = layer_index(ENGINE, 3 + k);
+      tab.ing[layer].phi_low = phi_t'(1000);
+      tab.ing[layer].shift = 3'd3;
+      tab.proj[k].pred = '0;
+      tab.proj[k].pred.c_phi0 = coef_t'(4096);
+      tab.proj[k].pred.c_z0 = coef_t'(4096);
+      tab.proj[k].bin_range = 3'd2;
+      tab.proj[k].win_phi = phi_t'(WINDOWS[k]);
+      tab.proj[k].win_z = '1;
+      foreach (STRIPS[i]) begin
+        lst_hit_t h;
+        h.id  = hit_id_t'(i);
+        h.phi = phi_t'(STRIPS[i]);
+        h.bin = bin_t'((STRIPS[i] - 1000) >> 3);
+        h.z   = '0;
+        edge_hits[k].push_back(h);
+      end
+    end
+    tab.min_hits = 3'd3;
+    set_layers(edge_hits);
+    foreach (PREDS[i]) begin
+      lst_trip_t t;
+      t = random_trip(i, 0, 1'b1, 0, 10);
+      t.par = '0;
+      t.par.phi0 = par_t'(PREDS[i]);
+      some[i%WAYS].push_back(t);
+    end
+    // The first item is the case of a window across bin 0: its span is bins
+    // -1 to 3, and the hit at strip 1004 in bin 0 must be kept.
+    begin
+      lst_cand_t c;
+      int layer;
+      layer = layer_index(ENGINE, 3);
+      void'(project_triplet(CFG, tab, ENGINE, some[0][0], lists, c));
+      check(c.mask[layer] && c.phi[layer] == phi_t'(1004), $sformatf(
+            "%s: the model keeps %0d on the first layer, not 1004", phase, c.phi[layer]));
+    end
+    send(some);
+    drain(phase);
+  endtask
+
+  // Each triplet reads three responses of two hits on one layer and one hit
+  // on the other two, the long layer taking turns. Searches that waited on
+  // each other would need three cycles a triplet, decoupled ones need five
+  // cycles for three triplets, and one hit a cycle would need eight.
+  task automatic full_rate_decoupled(input string phase, input int count);
+    localparam int GROUPS = 16;
+    trip_queue_t streams[WAYS];
+    hit_list_t layer_hits[3];
+    int per_way;
+    int limit;
+    int out_span;
+    random_tab();
+    for (int k = 0; k < 3; k++) begin
+      int layer;
+      int id;
+      layer = layer_index(ENGINE, 3 + k);
+      tab.ing[layer].phi_low = '0;
+      tab.ing[layer].shift = 3'd2;
+      tab.proj[k].pred = '0;
+      tab.proj[k].pred.c_phi0 = coef_t'(4096);
+      tab.proj[k].pred.c_z0 = coef_t'(4096);
+      tab.proj[k].bin_range = 3'd1;
+      tab.proj[k].win_phi = '1;
+      tab.proj[k].win_z = '1;
+      id = 0;
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int long_layer = 0; long_layer < 3; long_layer++) begin
+          int base;
+          base = 24 * g + 8 * long_layer + 4;
+          for (int i = 0; i < ((long_layer == k) ? 6 : 1); i++) begin
+            lst_hit_t h;
+            h.id  = hit_id_t'(id);
+            h.bin = bin_t'((long_layer == k && i % 2 == 0) ? base - 1 : base);
+            h.phi = phi_t'(4 * int'(h.bin) + random_int(0, 3));
+            h.z   = z_t'(random_int(-100, 100));
+            layer_hits[k].push_back(h);
+            id++;
+          end
+        end
+      end
+    end
+    tab.min_hits = 3'd3;
+    set_layers(layer_hits);
+    for (int i = 0; i < count; i++) begin
+      lst_trip_t t;
+      int long_layer;
+      long_layer = (i / WAYS) % 3;
+      t = random_trip(i, 0, 1'b1, 0, 10);
+      t.par = '0;
+      t.par.phi0 = par_t'(4 * (24 * random_int(0, GROUPS - 1) + 8 * long_layer + 4) + 1);
+      streams[i%WAYS].push_back(t);
+    end
+    valid_percent = 100;
+    ready_percent = 100;
+    latency_min = 2;
+    latency_max = 2;
+    req_stall = 0;
+    rsp_stall = 0;
+    accept_first = -1;
+    accepts = 0;
+    result_first = -1;
+    second_cand = -1;
+    results = 0;
+    send(streams);
+    drain(phase);
+    out_span = result_last - result_first + 1;
+    per_way = (count + WAYS - 1) / WAYS;
+    // Pipeline fill and drain take the 40 cycles
+    limit = ((per_way * 5 + 2) / 3 > count) ? (per_way * 5 + 2) / 3 + 40 : count + 40;
+    check(results == count && out_span <= limit, $sformatf(
+          "%s: %0d results in %0d cycles, at most %0d expected", phase, results, out_span, limit));
+    $display("engine %0d, %0d ways, %s: %0d results in %0d cycles", ENGINE, WAYS, phase, results,
+             out_span);
+    valid_percent = 70;
+    ready_percent = 70;
+    latency_min = 1;
+    latency_max = 6;
+    req_stall = 20;
+    rsp_stall = 20;
   endtask
 
   initial begin
@@ -696,6 +897,8 @@ module tb_project_bench
             "span_edges: %0d candidates, 4 expected", cands_seen - cands_before_edges));
     end
 
+    window_edges("window_edges");
+
     // Empty layers
     begin
       trip_queue_t some[WAYS];
@@ -710,6 +913,7 @@ module tb_project_bench
     full_rate("full_rate_one_hit", 1'b0, 1'b0, 240);
     full_rate("full_rate_lead_empty", 1'b0, 1'b1, 240);
     full_rate_drops("full_rate_drops", 20);
+    full_rate_decoupled("full_rate_decoupled", 240);
 
     // Flush in mid-stream, then new work
     random_tab();
@@ -738,8 +942,10 @@ module tb_project_bench
     check(drops_seen > 0, "no candidate was dropped for too few hits");
     // One way keeps the items of a seed hit in order, several may not
     check(WAYS == 1 || (reorders > 0 && spread_seeds > 0), $sformatf(
-          "%0d candidates out after a higher item of their seed hit, %0d seed hits spread", reorders,
-          spread_seeds));
+          "%0d candidates out after a higher item of their seed hit, %0d seed hits spread",
+          reorders,
+          spread_seeds
+          ));
     check(WAYS > 1 || reorders == 0, $sformatf(
           "%0d candidates out after a higher item of their seed hit on one way", reorders));
     done = 1'b1;
