@@ -8,5 +8,6 @@
 ../../../rtl/engine/lst_project.sv
 ../engine/tb_seed_model_pkg.sv
 ../engine/tb_store_reader.sv
+tb_project_pkg.sv
 tb_project_bench.sv
 tb_project.sv

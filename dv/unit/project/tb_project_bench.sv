@@ -2,6 +2,7 @@
 module tb_project_bench
   import lst_pkg::*;
   import tb_seed_model_pkg::*;
+  import tb_project_pkg::*;
 #(
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
     parameter bit       ENGINE = 1'b0
@@ -177,76 +178,6 @@ module tb_project_bench
     bins_named = 0;
   endfunction
 
-  // Occupied bins that the item's phi windows can reach inside its spans
-  function automatic int clipped_bins(input lst_trip_t t);
-    int count;
-    count = 0;
-    for (int k = 0; k < 3; k++) begin
-      longint phi_pred;
-      longint offset;
-      longint pb;
-      longint first;
-      longint last;
-      int layer;
-      int shift;
-      layer = layer_index(ENGINE, 3 + k);
-      shift = int'(tab.ing[layer].shift);
-      phi_pred = predict_phi(tab.proj[k].pred, t.par);
-      offset = phi_pred - longint'(tab.ing[layer].phi_low);
-      pb = offset >>> shift;
-      first = (offset - longint'(tab.proj[k].win_phi)) >>> shift;
-      last = (offset + longint'(tab.proj[k].win_phi)) >>> shift;
-      if (first < pb - longint'(tab.proj[k].bin_range))
-        first = pb - longint'(tab.proj[k].bin_range);
-      if (last > pb + longint'(tab.proj[k].bin_range)) last = pb + longint'(tab.proj[k].bin_range);
-      if (first < 0) first = 0;
-      if (last > longint'(BINS) - 1) last = longint'(BINS) - 1;
-      for (int b = int'(first); b <= int'(last); b++) count += int'(bitmap[k][b]);
-    end
-    return count;
-  endfunction
-
-  // Counts projection layers where two inside hits share the best residual
-  function automatic int tie_count(input lst_trip_t t);
-    int count;
-    count = 0;
-    for (int k = 0; k < 3; k++) begin
-      longint phi_pred;
-      longint z_pred;
-      longint pb;
-      longint best;
-      int at_best;
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      phi_pred = predict_phi(tab.proj[k].pred, t.par);
-      z_pred = predict_z(tab.proj[k].pred, t.par);
-      pb = (phi_pred - longint'(tab.ing[layer].phi_low)) >>> tab.ing[layer].shift;
-      best = -1;
-      at_best = 0;
-      foreach (lists[k][i]) begin
-        longint dphi;
-        longint dz;
-        if (longint'(lists[k][i].bin) >= pb - longint'(tab.proj[k].bin_range)
-            && longint'(lists[k][i].bin) <= pb + longint'(tab.proj[k].bin_range)) begin
-          dphi = longint'(lists[k][i].phi) - phi_pred;
-          dz   = longint'(lists[k][i].z) - z_pred;
-          if (dphi < 0) dphi = -dphi;
-          if (dz < 0) dz = -dz;
-          if (dphi <= longint'(tab.proj[k].win_phi) && dz <= longint'(tab.proj[k].win_z)) begin
-            if (best < 0 || dphi < best) begin
-              best = dphi;
-              at_best = 1;
-            end else if (dphi == best) begin
-              at_best++;
-            end
-          end
-        end
-      end
-      if (at_best > 1) count++;
-    end
-    return count;
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n && !flush) begin
       for (int w = 0; w < WAYS; w++) begin
@@ -270,8 +201,8 @@ module tb_project_bench
               drops_pending[w][s]++;
               drops_expected++;
             end
-            ties_seen += tie_count(in[w]);
-            bins_expected += longint'(clipped_bins(in[w]));
+            ties_seen += tie_count(ENGINE, tab, lists, in[w]);
+            bins_expected += longint'(clipped_bins(ENGINE, BINS, tab, lists, in[w]));
           end
         end
       end
@@ -335,33 +266,6 @@ module tb_project_bench
     out_ready <= ($urandom_range(99) < ready_percent);
   end
 
-  function automatic int random_int(input int low, input int high);
-    return low + int'($urandom_range(high - low));
-  endfunction
-
-  // Hits binned as the layer's binning table says; phi on a coarse grid so
-  // that equal residuals are common
-  function automatic hit_list_t random_layer(input int count, input int layer, input int phi_lo,
-                                             input int phi_hi, input int grid);
-    hit_list_t hits;
-    for (int i = 0; i < count; i++) begin
-      lst_hit_t h;
-      int phi;
-      int top;
-      // Keep every hit inside the layer window, as ingest does
-      top = int'(tab.ing[layer].phi_low) + (BINS << tab.ing[layer].shift) - 1;
-      phi = random_int(phi_lo, phi_hi) / grid * grid;
-      if (phi < int'(tab.ing[layer].phi_low)) phi = int'(tab.ing[layer].phi_low);
-      if (phi > top) phi = top;
-      h.id  = hit_id_t'(i);
-      h.phi = phi_t'(phi);
-      h.bin = bin_t'((phi - int'(tab.ing[layer].phi_low)) >> tab.ing[layer].shift);
-      h.z   = z_t'(random_int(-400, 400));
-      hits.push_back(h);
-    end
-    return hits;
-  endfunction
-
   function automatic void set_layers(input hit_list_t layer_hits[3]);
     bitmap = '0;
     for (int k = 0; k < 3; k++) begin
@@ -372,53 +276,6 @@ module tb_project_bench
       foreach (layer_hits[k][i]) bitmap[k][layer_hits[k][i].bin] = 1'b1;
     end
   endfunction
-
-  function automatic void random_tab();
-    tab = '0;
-    for (int k = 0; k < 3; k++) begin
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      tab.ing[layer].phi_low = phi_t'($urandom_range(300));
-      tab.ing[layer].phi_high = '1;
-      tab.ing[layer].shift = 3'($urandom_range(4, 2));
-      tab.proj[k].pred.c_curv = coef_t'(random_int(-2048, 2048));
-      tab.proj[k].pred.c_phi0 = coef_t'(4096);
-      tab.proj[k].pred.off_phi = 20'(random_int(-64, 64));
-      tab.proj[k].pred.c_z0 = coef_t'(4096);
-      tab.proj[k].pred.c_tanl = coef_t'(random_int(-4096, 4096));
-      tab.proj[k].pred.off_z = 16'(random_int(-50, 50));
-      tab.proj[k].bin_range = 3'($urandom_range(7));
-      tab.proj[k].win_phi = phi_t'($urandom_range(40));
-      tab.proj[k].win_z = 12'($urandom_range(400));
-    end
-    tab.min_hits = 3'($urandom_range(7));
-  endfunction
-
-  function automatic lst_trip_t random_trip(input int seed_idx, input int item, input bit last,
-                                            input int phi_lo, input int phi_hi);
-    lst_trip_t t;
-    t = '0;
-    t.seed_idx = cnt_t'(seed_idx);
-    t.item = item_t'(item);
-    t.road = ROAD_W'($urandom_range(127));
-    t.last = last;
-    t.hit_s = lst_hit_t'({$urandom, $urandom});
-    t.hit_x = lst_hit_t'({$urandom, $urandom});
-    t.hit_y = lst_hit_t'({$urandom, $urandom});
-    t.ka = bin_t'($urandom);
-    t.kb = bin_t'($urandom);
-    t.kc = bin_t'($urandom);
-    t.par.curv = par_t'(random_int(-200, 200));
-    t.par.phi0 = par_t'(random_int(phi_lo, phi_hi));
-    t.par.z0 = par_t'(random_int(-300, 300));
-    t.par.tanl = par_t'(random_int(-200, 200));
-    // Extreme parameters now and then, far outside every layer
-    if ($urandom_range(49) == 0) t.par.phi0 = par_t'(18'h1FFFF);
-    if ($urandom_range(49) == 0) t.par.phi0 = par_t'(18'h20000);
-    return t;
-  endfunction
-
-  typedef lst_trip_t trip_queue_t[$];
 
   // Seed hits of one to five triplets. Two seed hits take turns item by
   // item, as lanes do, and each item goes to a random way.
@@ -508,9 +365,10 @@ module tb_project_bench
     int drops_before;
     cands_before = cands_seen;
     drops_before = drops_expected;
-    random_tab();
+    tab = random_tab(ENGINE);
     for (int k = 0; k < 3; k++) begin
-      layer_hits[k] = random_layer(count, layer_index(ENGINE, 3 + k), phi_lo, phi_hi, grid);
+      layer_hits[k] =
+          random_layer(tab.ing[layer_index(ENGINE, 3+k)], BINS, count, phi_lo, phi_hi, grid);
     end
     set_layers(layer_hits);
     add_seeds(streams, seeds, trip_lo, trip_hi);
@@ -538,30 +396,8 @@ module tb_project_bench
     hit_list_t layer_hits[3];
     int span;
     int out_span;
-    random_tab();
-    for (int k = 0; k < 3; k++) begin
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      tab.ing[layer].phi_low = '0;
-      tab.ing[layer].shift = 3'd2;
-      tab.proj[k].pred = '0;
-      tab.proj[k].pred.c_phi0 = coef_t'(4096);
-      tab.proj[k].pred.c_z0 = coef_t'(4096);
-      tab.proj[k].bin_range = '0;
-      tab.proj[k].win_phi = '1;
-      tab.proj[k].win_z = '1;
-      if (!empty_layers) begin
-        for (int i = 0; i < HITS; i++) begin
-          lst_hit_t h;
-          h.id  = hit_id_t'(i);
-          h.bin = bin_t'(2 * i + k % 2);
-          h.phi = phi_t'(4 * int'(h.bin) + 1);
-          h.z   = z_t'(random_int(-100, 100));
-          layer_hits[k].push_back(h);
-        end
-      end
-    end
-    tab.min_hits = 3'd3;
+    tab = random_tab(ENGINE);
+    one_hit_case(ENGINE, empty_layers ? 0 : HITS, tab, layer_hits);
     set_layers(layer_hits);
     for (int i = 0; i < count; i++) begin
       lst_trip_t t;
@@ -625,7 +461,7 @@ module tb_project_bench
     int seen_before;
     int drops;
     int modeled;
-    random_tab();
+    tab = random_tab(ENGINE);
     tab.min_hits = 3'd4;
     set_layers(empty_layers);
     for (int s = 0; s < seeds; s++) begin
@@ -669,123 +505,38 @@ module tb_project_bench
     ready_percent = 70;
   endtask
 
-  // Phi windows across bin 0 and the last bin, and predictions outside 16
-  // bits whose low 16 bits would fall inside the layer. Layer window 1000,
-  // shift 3, range 2, and a phi window of 20, 4 and 40 strips per layer.
   task automatic window_edges(input string phase);
-    localparam int STRIPS[5] = '{1004, 1029, 1040, 5080, 5095};
-    localparam int PREDS[11] = '{
-        1010,
-        1010 + 65536,
-        1010 - 65536,
-        990,
-        975,
-        1022,
-        1036,
-        1050,
-        5093,
-        5104,
-        5112
-    };
-    localparam int WINDOWS[3] = '{20, 4, 40};
     trip_queue_t some[WAYS];
+    trip_queue_t trips;
     hit_list_t edge_hits[3];
-    random_tab();
-    for (int k = 0; k < 3; k++) begin
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      tab.ing[layer].phi_low = phi_t'(1000);
-      tab.ing[layer].shift = 3'd3;
-      tab.proj[k].pred = '0;
-      tab.proj[k].pred.c_phi0 = coef_t'(4096);
-      tab.proj[k].pred.c_z0 = coef_t'(4096);
-      tab.proj[k].bin_range = 3'd2;
-      tab.proj[k].win_phi = phi_t'(WINDOWS[k]);
-      tab.proj[k].win_z = '1;
-      foreach (STRIPS[i]) begin
-        lst_hit_t h;
-        h.id  = hit_id_t'(i);
-        h.phi = phi_t'(STRIPS[i]);
-        h.bin = bin_t'((STRIPS[i] - 1000) >> 3);
-        h.z   = '0;
-        edge_hits[k].push_back(h);
-      end
-    end
-    tab.min_hits = 3'd3;
+    lst_cand_t c;
+    int layer;
+    tab = random_tab(ENGINE);
+    window_edge_case(ENGINE, tab, edge_hits, trips);
     set_layers(edge_hits);
-    foreach (PREDS[i]) begin
-      lst_trip_t t;
-      t = random_trip(i, 0, 1'b1, 0, 10);
-      t.par = '0;
-      t.par.phi0 = par_t'(PREDS[i]);
-      some[i%WAYS].push_back(t);
-    end
-    // The first item is the case of a window across bin 0: its span is bins
-    // -1 to 3, and the hit at strip 1004 in bin 0 must be kept.
-    begin
-      lst_cand_t c;
-      int layer;
-      layer = layer_index(ENGINE, 3);
-      void'(project_triplet(CFG, tab, ENGINE, some[0][0], lists, c));
-      check(c.mask[layer] && c.phi[layer] == phi_t'(1004), $sformatf(
-            "%s: the model keeps %0d on the first layer, not 1004", phase, c.phi[layer]));
-    end
+    foreach (trips[i]) some[i%WAYS].push_back(trips[i]);
+    layer = layer_index(ENGINE, 3);
+    void'(project_triplet(CFG, tab, ENGINE, trips[0], lists, c));
+    check(c.mask[layer] && c.phi[layer] == phi_t'(1004), $sformatf(
+          "%s: the model keeps %0d on the first layer, not 1004", phase, c.phi[layer]));
     send(some);
     drain(phase);
   endtask
 
-  // Each triplet reads three responses of two hits on one layer and one hit
-  // on the other two, the long layer taking turns. Searches that waited on
-  // each other would need three cycles a triplet, decoupled ones need five
-  // cycles for three triplets, and one hit a cycle would need eight.
+  // Searches that waited on each other would need three cycles a triplet,
+  // decoupled ones need five cycles for three triplets, and one hit a cycle
+  // would need eight.
   task automatic full_rate_decoupled(input string phase, input int count);
-    localparam int GROUPS = 16;
     trip_queue_t streams[WAYS];
+    trip_queue_t trips;
     hit_list_t layer_hits[3];
     int per_way;
     int limit;
     int out_span;
-    random_tab();
-    for (int k = 0; k < 3; k++) begin
-      int layer;
-      int id;
-      layer = layer_index(ENGINE, 3 + k);
-      tab.ing[layer].phi_low = '0;
-      tab.ing[layer].shift = 3'd2;
-      tab.proj[k].pred = '0;
-      tab.proj[k].pred.c_phi0 = coef_t'(4096);
-      tab.proj[k].pred.c_z0 = coef_t'(4096);
-      tab.proj[k].bin_range = 3'd1;
-      tab.proj[k].win_phi = '1;
-      tab.proj[k].win_z = '1;
-      id = 0;
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int long_layer = 0; long_layer < 3; long_layer++) begin
-          int base;
-          base = 24 * g + 8 * long_layer + 4;
-          for (int i = 0; i < ((long_layer == k) ? 6 : 1); i++) begin
-            lst_hit_t h;
-            h.id  = hit_id_t'(id);
-            h.bin = bin_t'((long_layer == k && i % 2 == 0) ? base - 1 : base);
-            h.phi = phi_t'(4 * int'(h.bin) + random_int(0, 3));
-            h.z   = z_t'(random_int(-100, 100));
-            layer_hits[k].push_back(h);
-            id++;
-          end
-        end
-      end
-    end
-    tab.min_hits = 3'd3;
+    tab = random_tab(ENGINE);
+    decoupled_case(ENGINE, WAYS, count, tab, layer_hits, trips);
     set_layers(layer_hits);
-    for (int i = 0; i < count; i++) begin
-      lst_trip_t t;
-      int long_layer;
-      long_layer = (i / WAYS) % 3;
-      t = random_trip(i, 0, 1'b1, 0, 10);
-      t.par = '0;
-      t.par.phi0 = par_t'(4 * (24 * random_int(0, GROUPS - 1) + 8 * long_layer + 4) + 1);
-      streams[i%WAYS].push_back(t);
-    end
+    foreach (trips[i]) streams[i%WAYS].push_back(trips[i]);
     valid_percent = 100;
     ready_percent = 100;
     latency_min = 2;
@@ -856,40 +607,13 @@ module tb_project_bench
     // Spans that reach bin 0 or bin 511 by their last bin only
     begin
       trip_queue_t some[WAYS];
+      trip_queue_t trips;
       hit_list_t edge_hits[3];
-      int pbs[6];
       int cands_before_edges;
-      pbs = '{-8, -7, -6, 517, 518, 519};
-      random_tab();
-      for (int k = 0; k < 3; k++) begin
-        int layer;
-        layer = layer_index(ENGINE, 3 + k);
-        tab.ing[layer].phi_low = phi_t'(100);
-        tab.ing[layer].shift = 3'd2;
-        tab.proj[k].pred.c_curv = '0;
-        tab.proj[k].pred.c_phi0 = coef_t'(4096);
-        tab.proj[k].pred.off_phi = '0;
-        tab.proj[k].bin_range = 3'd7;
-        tab.proj[k].win_phi = '1;
-        tab.proj[k].win_z = '1;
-        for (int i = 0; i < 8; i++) begin
-          lst_hit_t h;
-          h.id  = hit_id_t'(i);
-          h.bin = (i < 4) ? bin_t'(i) : bin_t'(511 - (i - 4));
-          h.phi = phi_t'(100 + 4 * int'(h.bin) + (i % 4));
-          h.z   = '0;
-          edge_hits[k].push_back(h);
-        end
-      end
-      tab.min_hits = 3'd4;
+      tab = random_tab(ENGINE);
+      span_edge_case(ENGINE, tab, edge_hits, trips);
       set_layers(edge_hits);
-      foreach (pbs[i]) begin
-        lst_trip_t t;
-        t = random_trip(i, 0, 1'b1, 0, 10);
-        t.par.curv = '0;
-        t.par.phi0 = par_t'(100 + 4 * pbs[i] + int'($urandom_range(3)));
-        some[i%WAYS].push_back(t);
-      end
+      foreach (trips[i]) some[i%WAYS].push_back(trips[i]);
       cands_before_edges = cands_seen;
       send(some);
       drain("span_edges");
@@ -902,7 +626,7 @@ module tb_project_bench
     // Empty layers
     begin
       trip_queue_t some[WAYS];
-      random_tab();
+      tab = random_tab(ENGINE);
       set_layers(empty);
       add_seeds(some, 20, 0, 1000);
       send(some);
@@ -916,9 +640,9 @@ module tb_project_bench
     full_rate_decoupled("full_rate_decoupled", 240);
 
     // Flush in mid-stream, then new work
-    random_tab();
+    tab = random_tab(ENGINE);
     for (int k = 0; k < 3; k++)
-    empty[k] = random_layer(100, layer_index(ENGINE, 3 + k), 0, 1500, 4);
+    empty[k] = random_layer(tab.ing[layer_index(ENGINE, 3+k)], BINS, 100, 0, 1500, 4);
     set_layers(empty);
     add_seeds(streams, 30, 0, 1500);
     fork
