@@ -99,7 +99,7 @@ module lst_project_search
   // JOB QUEUE
   // A job stays in the queue from entry until its last hit is taken, so
   // that issue and hit search each read it at their own pointer.
-  job_t                    job_mem                                              [DEPTH];
+  job_t                    job_mem                                                      [DEPTH];
   ptr_t                    wr_ptr;
   ptr_t                    issue_ptr;
   ptr_t                    search_ptr;
@@ -168,12 +168,13 @@ module lst_project_search
   result_t                 result_out;
 
   // CYCLE CLASSES
-  // Probes read these to account for every cycle of the search
+  // Probes read these to account for every cycle of the search. In a cycle
+  // with no hit taken exactly one of the four flags is set.
   // verilator lint_off UNUSEDSIGNAL
-  logic      [        1:0] hits_taken;  // hits taken this cycle
-  logic                    read_wait;  // reads in flight and no response taken
-  logic                    req_held;  // a read offered and not accepted
-  logic                    result_held;  // a finished job waits for result room
+  logic      [        1:0] hits_taken;
+  logic                    result_held;  // the result queue holds the hit search
+  logic                    read_wait;  // a read issued or in flight, no hit
+  logic                    req_held;  // a read offered and not accepted, none in flight
   logic                    no_job;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -389,10 +390,10 @@ module lst_project_search
 
   // CYCLE CLASSES
   assign hits_taken  = 2'(take_hit[0]) + 2'(take_hit[1]);
-  assign read_wait   = read_valid && !take;
-  assign req_held    = rd_req_valid && !rd_req_ready;
-  assign result_held = !pipe_en && (read_valid || c1_valid || c2_valid || c3_valid);
-  assign no_job      = (job_count == '0);
+  assign result_held = !pipe_en && (job_count != '0 || c1_valid || c2_valid || c3_valid);
+  assign read_wait   = pipe_en && !take && (read_valid || req_fire);
+  assign req_held    = pipe_en && !read_valid && rd_req_valid && !rd_req_ready;
+  assign no_job      = !result_held && (job_count == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -443,6 +444,10 @@ module lst_project_search
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid && $stable(
       result_out
+  ));
+  a_cycle_class :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (hits_taken != '0) || $onehot(
+      {result_held, read_wait, req_held, no_job}
   ));
 `endif
 
