@@ -2,6 +2,7 @@
 module tb_project_bench
   import lst_pkg::*;
   import tb_seed_model_pkg::*;
+  import tb_project_pkg::*;
 #(
     parameter lst_cfg_t CFG    = CFG_DEFAULT,
     parameter bit       ENGINE = 1'b0
@@ -18,68 +19,70 @@ module tb_project_bench
   localparam int READERS = 3 * WAYS;
   localparam int SEEDS = 256;  // seed hit numbers of one phase
 
-  logic                         rst_n;
-  logic                         flush;
-  lst_eng_tab_t                 tab;
-  logic         [2:0][BINS-1:0] bitmap;
+  logic                              rst_n;
+  logic                              flush;
+  lst_eng_tab_t                      tab;
+  logic         [     2:0][BINS-1:0] bitmap;
   logic         [WAYS-1:0]           in_valid;
   logic         [WAYS-1:0]           in_ready;
   lst_trip_t    [WAYS-1:0]           in;
-  logic         [WAYS-1:0][2:0]      rd_req_valid;
-  logic         [WAYS-1:0][2:0]      rd_req_ready;
-  lst_rdreq_t   [WAYS-1:0][2:0]      rd_req;
-  logic         [WAYS-1:0][2:0]      rd_rsp_valid;
-  logic         [WAYS-1:0][2:0]      rd_rsp_ready;
-  lst_rdrsp_t   [WAYS-1:0][2:0]      rd_rsp;
-  logic                         out_valid;
-  logic                         out_ready;
-  lst_cand_t                    out;
+  logic         [WAYS-1:0][     2:0] rd_req_valid;
+  logic         [WAYS-1:0][     2:0] rd_req_ready;
+  lst_rdreq_t   [WAYS-1:0][     2:0] rd_req;
+  logic         [WAYS-1:0][     2:0] rd_rsp_valid;
+  logic         [WAYS-1:0][     2:0] rd_rsp_ready;
+  lst_rdpair_t  [WAYS-1:0][     2:0] rd_rsp;
+  logic                              out_valid;
+  logic                              out_ready;
+  lst_cand_t                         out;
   logic         [WAYS-1:0]           drop_valid;
   cnt_t         [WAYS-1:0]           drop_seed;
-  drop_count_t                  minhit_drop;
+  drop_count_t                       minhit_drop;
 
-  lst_hit_t                     hits          [3] [HITS];
-  int                           totals        [3];
-  hit_list_t                    lists         [3];
-  int                           latency_min;
-  int                           latency_max;
-  int                           req_stall;
-  int                           rsp_stall;
-  int                           store_errors  [READERS];
-  int                           store_requests[READERS];
-  int                           store_served  [READERS];
+  lst_hit_t                          hits          [      3] [HITS];
+  int                                totals        [      3];
+  hit_list_t                         lists         [      3];
+  int                                latency_min;
+  int                                latency_max;
+  int                                req_stall;
+  int                                rsp_stall;
+  int                                store_errors  [READERS];
+  int                                store_requests[READERS];
+  int                                store_served  [READERS];
 
   lst_project #(
       .CFG   (CFG),
       .ENGINE(ENGINE)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .tab          (tab),
-      .bitmap       (bitmap),
-      .in_valid     (in_valid),
-      .in_ready     (in_ready),
-      .in           (in),
-      .rd_req_valid (rd_req_valid),
-      .rd_req_ready (rd_req_ready),
-      .rd_req       (rd_req),
-      .rd_rsp_valid (rd_rsp_valid),
-      .rd_rsp_ready (rd_rsp_ready),
-      .rd_rsp       (rd_rsp),
-      .out_valid    (out_valid),
-      .out_ready    (out_ready),
-      .out          (out),
-      .drop_valid   (drop_valid),
-      .drop_seed    (drop_seed),
-      .minhit_drop  (minhit_drop)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .tab         (tab),
+      .bitmap      (bitmap),
+      .in_valid    (in_valid),
+      .in_ready    (in_ready),
+      .in          (in),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out         (out),
+      .drop_valid  (drop_valid),
+      .drop_seed   (drop_seed),
+      .minhit_drop (minhit_drop)
   );
 
   for (genvar r = 0; r < READERS; r++) begin : g_store
     localparam int W = r / 3;
     localparam int K = r % 3;
     tb_store_reader #(
-        .CFG(CFG)
+        .CFG  (CFG),
+        .PAIR (1'b1),
+        .rsp_t(lst_rdpair_t)
     ) u_store (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -119,27 +122,29 @@ module tb_project_bench
   // Candidates are expected by seed hit and item number, because ways
   // finish items out of order. A drop must come out of the way its item
   // went into.
-  lst_cand_t expected       [SEEDS] [int];
-  bit        sent           [SEEDS] [int];
-  int        drops_pending  [WAYS] [SEEDS];
-  int        item_high      [SEEDS];  // highest item number out of each seed hit
-  int        open_cands;
-  int        drops_expected;
-  int        drops_seen;
-  int        drops_most;  // largest drop count of one cycle
-  int        cands_seen;
-  int        found_layers;
-  int        ties_seen;
-  int        reorders;  // candidates out after a higher item of their seed hit
-  int        spread_seeds;  // seed hits whose items took more than one way
-  int        way_mask       [SEEDS];
-  int        accept_first;
-  int        accept_last;
-  int        accepts;
-  int        result_first;
-  int        second_cand;  // cycle of the second candidate out
-  int        result_last;
-  int        results;
+  lst_cand_t expected[SEEDS][int];
+  bit sent[SEEDS][int];
+  int drops_pending[WAYS][SEEDS];
+  int item_high[SEEDS];  // highest item number out of each seed hit
+  int open_cands;
+  int drops_expected;
+  int drops_seen;
+  int drops_most;  // largest drop count of one cycle
+  int cands_seen;
+  int found_layers;
+  int ties_seen;
+  int reorders;  // candidates out after a higher item of their seed hit
+  int spread_seeds;  // seed hits whose items took more than one way
+  int way_mask[SEEDS];
+  int accept_first;
+  int accept_last;
+  int accepts;
+  int result_first;
+  int second_cand;  // cycle of the second candidate out
+  int result_last;
+  int results;
+  longint bins_expected;  // occupied bins of the clipped spans of the items taken
+  longint bins_named;  // bins named by the reads
 
   function automatic string cand_text(input lst_cand_t c);
     string text;
@@ -169,47 +174,8 @@ module tb_project_bench
       item_high[s] = -1;
     end
     open_cands = 0;
-  endfunction
-
-  // Counts projection layers where two inside hits share the best residual
-  function automatic int tie_count(input lst_trip_t t);
-    int count;
-    count = 0;
-    for (int k = 0; k < 3; k++) begin
-      longint phi_pred;
-      longint z_pred;
-      longint pb;
-      longint best;
-      int at_best;
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      phi_pred = predict_phi(tab.proj[k].pred, t.par);
-      z_pred = predict_z(tab.proj[k].pred, t.par);
-      pb = (phi_pred - longint'(tab.ing[layer].phi_low)) >>> tab.ing[layer].shift;
-      best = -1;
-      at_best = 0;
-      foreach (lists[k][i]) begin
-        longint dphi;
-        longint dz;
-        if (longint'(lists[k][i].bin) >= pb - longint'(tab.proj[k].bin_range)
-            && longint'(lists[k][i].bin) <= pb + longint'(tab.proj[k].bin_range)) begin
-          dphi = longint'(lists[k][i].phi) - phi_pred;
-          dz   = longint'(lists[k][i].z) - z_pred;
-          if (dphi < 0) dphi = -dphi;
-          if (dz < 0) dz = -dz;
-          if (dphi <= longint'(tab.proj[k].win_phi) && dz <= longint'(tab.proj[k].win_z)) begin
-            if (best < 0 || dphi < best) begin
-              best = dphi;
-              at_best = 1;
-            end else if (dphi == best) begin
-              at_best++;
-            end
-          end
-        end
-      end
-      if (at_best > 1) count++;
-    end
-    return count;
+    bins_expected = 0;
+    bins_named = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -235,7 +201,8 @@ module tb_project_bench
               drops_pending[w][s]++;
               drops_expected++;
             end
-            ties_seen += tie_count(in[w]);
+            ties_seen += tie_count(ENGINE, tab, lists, in[w]);
+            bins_expected += longint'(clipped_bins(ENGINE, BINS, tab, lists, in[w]));
           end
         end
       end
@@ -272,6 +239,13 @@ module tb_project_bench
           if (s < SEEDS && drops_pending[w][s] > 0) drops_pending[w][s]--;
         end
       end
+      for (int w = 0; w < WAYS; w++) begin
+        for (int k = 0; k < 3; k++) begin
+          if (rd_req_valid[w][k] && rd_req_ready[w][k]) begin
+            bins_named += longint'(rd_req[w][k].rd_k) + longint'(rd_req[w][k].rd_km1);
+          end
+        end
+      end
       check(int'(minhit_drop) == $countones(drop_valid), $sformatf(
             "drop count %0d, %0d ways dropped", minhit_drop, $countones(drop_valid)));
       if (minhit_drop != '0) begin
@@ -292,33 +266,6 @@ module tb_project_bench
     out_ready <= ($urandom_range(99) < ready_percent);
   end
 
-  function automatic int random_int(input int low, input int high);
-    return low + int'($urandom_range(high - low));
-  endfunction
-
-  // Hits binned as the layer's binning table says; phi on a coarse grid so
-  // that equal residuals are common
-  function automatic hit_list_t random_layer(input int count, input int layer, input int phi_lo,
-                                             input int phi_hi, input int grid);
-    hit_list_t hits;
-    for (int i = 0; i < count; i++) begin
-      lst_hit_t h;
-      int phi;
-      int top;
-      // Keep every hit inside the layer window, as ingest does
-      top = int'(tab.ing[layer].phi_low) + (BINS << tab.ing[layer].shift) - 1;
-      phi = random_int(phi_lo, phi_hi) / grid * grid;
-      if (phi < int'(tab.ing[layer].phi_low)) phi = int'(tab.ing[layer].phi_low);
-      if (phi > top) phi = top;
-      h.id  = hit_id_t'(i);
-      h.phi = phi_t'(phi);
-      h.bin = bin_t'((phi - int'(tab.ing[layer].phi_low)) >> tab.ing[layer].shift);
-      h.z   = z_t'(random_int(-400, 400));
-      hits.push_back(h);
-    end
-    return hits;
-  endfunction
-
   function automatic void set_layers(input hit_list_t layer_hits[3]);
     bitmap = '0;
     for (int k = 0; k < 3; k++) begin
@@ -330,59 +277,12 @@ module tb_project_bench
     end
   endfunction
 
-  function automatic void random_tab();
-    tab = '0;
-    for (int k = 0; k < 3; k++) begin
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      tab.ing[layer].phi_low = phi_t'($urandom_range(300));
-      tab.ing[layer].phi_high = '1;
-      tab.ing[layer].shift = 3'($urandom_range(4, 2));
-      tab.proj[k].pred.c_curv = coef_t'(random_int(-2048, 2048));
-      tab.proj[k].pred.c_phi0 = coef_t'(4096);
-      tab.proj[k].pred.off_phi = 20'(random_int(-64, 64));
-      tab.proj[k].pred.c_z0 = coef_t'(4096);
-      tab.proj[k].pred.c_tanl = coef_t'(random_int(-4096, 4096));
-      tab.proj[k].pred.off_z = 16'(random_int(-50, 50));
-      tab.proj[k].bin_range = 3'($urandom_range(7));
-      tab.proj[k].win_phi = phi_t'($urandom_range(40));
-      tab.proj[k].win_z = 12'($urandom_range(400));
-    end
-    tab.min_hits = 3'($urandom_range(7));
-  endfunction
-
-  function automatic lst_trip_t random_trip(input int seed_idx, input int item, input bit last,
-                                            input int phi_lo, input int phi_hi);
-    lst_trip_t t;
-    t = '0;
-    t.seed_idx = cnt_t'(seed_idx);
-    t.item = item_t'(item);
-    t.road = ROAD_W'($urandom_range(127));
-    t.last = last;
-    t.hit_s = lst_hit_t'({$urandom, $urandom});
-    t.hit_x = lst_hit_t'({$urandom, $urandom});
-    t.hit_y = lst_hit_t'({$urandom, $urandom});
-    t.ka = bin_t'($urandom);
-    t.kb = bin_t'($urandom);
-    t.kc = bin_t'($urandom);
-    t.par.curv = par_t'(random_int(-200, 200));
-    t.par.phi0 = par_t'(random_int(phi_lo, phi_hi));
-    t.par.z0 = par_t'(random_int(-300, 300));
-    t.par.tanl = par_t'(random_int(-200, 200));
-    // Extreme parameters now and then, far outside every layer
-    if ($urandom_range(49) == 0) t.par.phi0 = par_t'(18'h1FFFF);
-    if ($urandom_range(49) == 0) t.par.phi0 = par_t'(18'h20000);
-    return t;
-  endfunction
-
-  typedef lst_trip_t trip_queue_t[$];
-
   // Seed hits of one to five triplets. Two seed hits take turns item by
   // item, as lanes do, and each item goes to a random way.
   function automatic void add_seeds(ref trip_queue_t streams[WAYS], input int seeds,
                                     input int phi_lo, input int phi_hi);
     trip_queue_t items[SEEDS];
-    int          slot  [2];
+    int          slot [    2];
     int          next;
     for (int s = 0; s < seeds; s++) begin
       int count;
@@ -450,6 +350,10 @@ module tb_project_bench
     for (int r = 0; r < READERS; r++) begin
       check(store_errors[r] == 0, $sformatf("%s: reader %0d saw a bad request", phase, r));
     end
+    // Every occupied bin that a window reaches is read once, and no other
+    check(bins_named == bins_expected, $sformatf(
+          "%s: reads named %0d bins, the clipped spans hold %0d", phase, bins_named, bins_expected
+          ));
     clear_board();
   endtask
 
@@ -461,9 +365,10 @@ module tb_project_bench
     int drops_before;
     cands_before = cands_seen;
     drops_before = drops_expected;
-    random_tab();
+    tab = random_tab(ENGINE);
     for (int k = 0; k < 3; k++) begin
-      layer_hits[k] = random_layer(count, layer_index(ENGINE, 3 + k), phi_lo, phi_hi, grid);
+      layer_hits[k] =
+          random_layer(tab.ing[layer_index(ENGINE, 3+k)], BINS, count, phi_lo, phi_hi, grid);
     end
     set_layers(layer_hits);
     add_seeds(streams, seeds, trip_lo, trip_hi);
@@ -491,30 +396,8 @@ module tb_project_bench
     hit_list_t layer_hits[3];
     int span;
     int out_span;
-    random_tab();
-    for (int k = 0; k < 3; k++) begin
-      int layer;
-      layer = layer_index(ENGINE, 3 + k);
-      tab.ing[layer].phi_low = '0;
-      tab.ing[layer].shift = 3'd2;
-      tab.proj[k].pred = '0;
-      tab.proj[k].pred.c_phi0 = coef_t'(4096);
-      tab.proj[k].pred.c_z0 = coef_t'(4096);
-      tab.proj[k].bin_range = '0;
-      tab.proj[k].win_phi = '1;
-      tab.proj[k].win_z = '1;
-      if (!empty_layers) begin
-        for (int i = 0; i < HITS; i++) begin
-          lst_hit_t h;
-          h.id  = hit_id_t'(i);
-          h.bin = bin_t'(2 * i + k % 2);
-          h.phi = phi_t'(4 * int'(h.bin) + 1);
-          h.z   = z_t'(random_int(-100, 100));
-          layer_hits[k].push_back(h);
-        end
-      end
-    end
-    tab.min_hits = 3'd3;
+    tab = random_tab(ENGINE);
+    one_hit_case(ENGINE, empty_layers ? 0 : HITS, tab, layer_hits);
     set_layers(layer_hits);
     for (int i = 0; i < count; i++) begin
       lst_trip_t t;
@@ -578,7 +461,7 @@ module tb_project_bench
     int seen_before;
     int drops;
     int modeled;
-    random_tab();
+    tab = random_tab(ENGINE);
     tab.min_hits = 3'd4;
     set_layers(empty_layers);
     for (int s = 0; s < seeds; s++) begin
@@ -595,23 +478,92 @@ module tb_project_bench
     drops_most = 0;
     send(streams);
     drain(phase);
-    span = accept_last - accept_first + 1;
+    span  = accept_last - accept_first + 1;
     // The last few triplets of one way may trail those of the others
     least = (seeds * ITEMS + WAYS - 1) / WAYS;
     check(accepts == seeds * ITEMS && span <= least + 4, $sformatf(
-          "%s: %0d triplets taken in %0d cycles, at most %0d expected", phase, accepts, span,
-          least + 4));
-    drops = drops_seen - seen_before;
+          "%s: %0d triplets taken in %0d cycles, at most %0d expected",
+          phase,
+          accepts,
+          span,
+          least + 4
+          ));
+    drops   = drops_seen - seen_before;
     modeled = drops_expected - drops_before;
     check(drops == modeled && modeled == seeds * ITEMS, $sformatf(
-          "%s: %0d drops counted, %0d expected by the model, %0d triplets", phase, drops, modeled,
-          seeds * ITEMS));
+          "%s: %0d drops counted, %0d expected by the model, %0d triplets",
+          phase,
+          drops,
+          modeled,
+          seeds * ITEMS
+          ));
     check(drops_most >= WAYS, $sformatf(
           "%s: at most %0d drops in one cycle, %0d ways", phase, drops_most, WAYS));
-    $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d drops", ENGINE,
-             WAYS, phase, accepts, span, drops);
+    $display("engine %0d, %0d ways, %s: %0d triplets taken in %0d cycles, %0d drops", ENGINE, WAYS,
+             phase, accepts, span, drops);
     valid_percent = 70;
     ready_percent = 70;
+  endtask
+
+  task automatic window_edges(input string phase);
+    trip_queue_t some[WAYS];
+    trip_queue_t trips;
+    hit_list_t edge_hits[3];
+    lst_cand_t c;
+    int layer;
+    tab = random_tab(ENGINE);
+    window_edge_case(ENGINE, tab, edge_hits, trips);
+    set_layers(edge_hits);
+    foreach (trips[i]) some[i%WAYS].push_back(trips[i]);
+    layer = layer_index(ENGINE, 3);
+    void'(project_triplet(CFG, tab, ENGINE, trips[0], lists, c));
+    check(c.mask[layer] && c.phi[layer] == phi_t'(1004), $sformatf(
+          "%s: the model keeps %0d on the first layer, not 1004", phase, c.phi[layer]));
+    send(some);
+    drain(phase);
+  endtask
+
+  // Searches that waited on each other would need three cycles a triplet,
+  // decoupled ones need five cycles for three triplets, and one hit a cycle
+  // would need eight.
+  task automatic full_rate_decoupled(input string phase, input int count);
+    trip_queue_t streams[WAYS];
+    trip_queue_t trips;
+    hit_list_t layer_hits[3];
+    int per_way;
+    int limit;
+    int out_span;
+    tab = random_tab(ENGINE);
+    decoupled_case(ENGINE, WAYS, count, tab, layer_hits, trips);
+    set_layers(layer_hits);
+    foreach (trips[i]) streams[i%WAYS].push_back(trips[i]);
+    valid_percent = 100;
+    ready_percent = 100;
+    latency_min = 2;
+    latency_max = 2;
+    req_stall = 0;
+    rsp_stall = 0;
+    accept_first = -1;
+    accepts = 0;
+    result_first = -1;
+    second_cand = -1;
+    results = 0;
+    send(streams);
+    drain(phase);
+    out_span = result_last - result_first + 1;
+    per_way = (count + WAYS - 1) / WAYS;
+    // Pipeline fill and drain take the 40 cycles
+    limit = ((per_way * 5 + 2) / 3 > count) ? (per_way * 5 + 2) / 3 + 40 : count + 40;
+    check(results == count && out_span <= limit, $sformatf(
+          "%s: %0d results in %0d cycles, at most %0d expected", phase, results, out_span, limit));
+    $display("engine %0d, %0d ways, %s: %0d results in %0d cycles", ENGINE, WAYS, phase, results,
+             out_span);
+    valid_percent = 70;
+    ready_percent = 70;
+    latency_min = 1;
+    latency_max = 6;
+    req_stall = 20;
+    rsp_stall = 20;
   endtask
 
   initial begin
@@ -655,40 +607,13 @@ module tb_project_bench
     // Spans that reach bin 0 or bin 511 by their last bin only
     begin
       trip_queue_t some[WAYS];
+      trip_queue_t trips;
       hit_list_t edge_hits[3];
-      int pbs[6];
       int cands_before_edges;
-      pbs = '{-8, -7, -6, 517, 518, 519};
-      random_tab();
-      for (int k = 0; k < 3; k++) begin
-        int layer;
-        layer = layer_index(ENGINE, 3 + k);
-        tab.ing[layer].phi_low = phi_t'(100);
-        tab.ing[layer].shift = 3'd2;
-        tab.proj[k].pred.c_curv = '0;
-        tab.proj[k].pred.c_phi0 = coef_t'(4096);
-        tab.proj[k].pred.off_phi = '0;
-        tab.proj[k].bin_range = 3'd7;
-        tab.proj[k].win_phi = '1;
-        tab.proj[k].win_z = '1;
-        for (int i = 0; i < 8; i++) begin
-          lst_hit_t h;
-          h.id  = hit_id_t'(i);
-          h.bin = (i < 4) ? bin_t'(i) : bin_t'(511 - (i - 4));
-          h.phi = phi_t'(100 + 4 * int'(h.bin) + (i % 4));
-          h.z   = '0;
-          edge_hits[k].push_back(h);
-        end
-      end
-      tab.min_hits = 3'd4;
+      tab = random_tab(ENGINE);
+      span_edge_case(ENGINE, tab, edge_hits, trips);
       set_layers(edge_hits);
-      foreach (pbs[i]) begin
-        lst_trip_t t;
-        t = random_trip(i, 0, 1'b1, 0, 10);
-        t.par.curv = '0;
-        t.par.phi0 = par_t'(100 + 4 * pbs[i] + int'($urandom_range(3)));
-        some[i%WAYS].push_back(t);
-      end
+      foreach (trips[i]) some[i%WAYS].push_back(trips[i]);
       cands_before_edges = cands_seen;
       send(some);
       drain("span_edges");
@@ -696,10 +621,12 @@ module tb_project_bench
             "span_edges: %0d candidates, 4 expected", cands_seen - cands_before_edges));
     end
 
+    window_edges("window_edges");
+
     // Empty layers
     begin
       trip_queue_t some[WAYS];
-      random_tab();
+      tab = random_tab(ENGINE);
       set_layers(empty);
       add_seeds(some, 20, 0, 1000);
       send(some);
@@ -710,11 +637,12 @@ module tb_project_bench
     full_rate("full_rate_one_hit", 1'b0, 1'b0, 240);
     full_rate("full_rate_lead_empty", 1'b0, 1'b1, 240);
     full_rate_drops("full_rate_drops", 20);
+    full_rate_decoupled("full_rate_decoupled", 240);
 
     // Flush in mid-stream, then new work
-    random_tab();
+    tab = random_tab(ENGINE);
     for (int k = 0; k < 3; k++)
-    empty[k] = random_layer(100, layer_index(ENGINE, 3 + k), 0, 1500, 4);
+    empty[k] = random_layer(tab.ing[layer_index(ENGINE, 3+k)], BINS, 100, 0, 1500, 4);
     set_layers(empty);
     add_seeds(streams, 30, 0, 1500);
     fork
@@ -738,8 +666,10 @@ module tb_project_bench
     check(drops_seen > 0, "no candidate was dropped for too few hits");
     // One way keeps the items of a seed hit in order, several may not
     check(WAYS == 1 || (reorders > 0 && spread_seeds > 0), $sformatf(
-          "%0d candidates out after a higher item of their seed hit, %0d seed hits spread", reorders,
-          spread_seeds));
+          "%0d candidates out after a higher item of their seed hit, %0d seed hits spread",
+          reorders,
+          spread_seeds
+          ));
     check(WAYS > 1 || reorders == 0, $sformatf(
           "%0d candidates out after a higher item of their seed hit on one way", reorders));
     done = 1'b1;
