@@ -6,6 +6,7 @@ module lst_engine
     parameter bit       ENGINE = 1'b0,         // 0 A, 1 B
     parameter type      req_t  = lst_rdreq_t,
     parameter type      rsp_t  = lst_rdrsp_t,
+    parameter type      pair_t = lst_rdpair_t,
     parameter type      item_t = lst_item_t
 ) (
     input logic clk,
@@ -46,7 +47,7 @@ module lst_engine
     output req_t [CFG.proj_ways-1:0][2:0] proj_req,
     input  logic [CFG.proj_ways-1:0][2:0] proj_rsp_valid,
     output logic [CFG.proj_ways-1:0][2:0] proj_rsp_ready,
-    input  rsp_t [CFG.proj_ways-1:0][2:0] proj_rsp,
+    input  pair_t [CFG.proj_ways-1:0][2:0] proj_rsp,
 
     // candidates and markers to the fitter
     output logic  out_valid,
@@ -698,7 +699,7 @@ module lst_engine
       .CFG   (CFG),
       .ENGINE(ENGINE),
       .req_t (req_t),
-      .rsp_t (rsp_t)
+      .rsp_t (pair_t)
   ) u_project (
       .clk          (clk),
       .rst_n        (rst_n),
