@@ -24,6 +24,8 @@ engine/lst_expand_par.sv
 engine/lst_project_way.sv
 engine/lst_project.sv
 engine/lst_lane.sv
+engine/lst_deal.sv
+engine/lst_seed_table.sv
 engine/lst_engine.sv
 back/lst_fit_resid.sv
 back/lst_fit_update.sv

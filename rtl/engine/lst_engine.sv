@@ -60,22 +60,12 @@ module lst_engine
 
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned WAYS = CFG.proj_ways;
-  localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
-  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  // Open seed hits. With four slots a way, lanes of the default build waited
-  // for a slot on heavy events and the slowest sample event took 186 cycles
-  // instead of 165.
-  localparam int unsigned SLOTS = LANES + 8 * WAYS;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned BACKLOG_W = $clog2(CFG.seed_fifo_depth) + 3;  // par stage and seed queue
   localparam int unsigned SEEDS = CFG.hit_count;
   localparam int unsigned SEED_W = $clog2(SEEDS);
-  localparam int unsigned GROUP = (SEEDS < 16) ? SEEDS : 16;  // seed hits per prefix group
-  localparam int unsigned GROUPS = SEEDS / GROUP;
   localparam int unsigned PREFIX_WAIT = 2;  // cycles from a settled bitmap to the prefix
 
-  if (WAYS < 1 || SEEDS != GROUPS * GROUP) begin : g_bad_size
-    $error("lst_engine: needs a way and a hit count that is a multiple of the prefix group");
+  if (WAYS < 1) begin : g_bad_size
+    $error("lst_engine: needs a way");
   end
 
   typedef enum logic [2:0] {
@@ -110,7 +100,10 @@ module lst_engine
   cnt_t                               seed_total;
   cnt_t                               seed_next;
   cnt_t                               settled_count;  // complete, or drained after an overflow
+  // verilator lint_off UNUSEDSIGNAL
+  // The checkers bound into the engine read the complete seed hits
   logic         [          SEEDS-1:0] done;
+  // verilator lint_on UNUSEDSIGNAL
   cnt_t                               end_prefix;
   logic         [                1:0] prefix_wait;
   logic         [         HALT_W-1:0] halt_count;
@@ -121,8 +114,6 @@ module lst_engine
   logic                               all_settled;
   logic                               item_trunc;
   cnt_t                               trunc_low;  // lowest seed index past the item limit
-  logic                               trunc_any;
-  cnt_t                               trunc_next;
   logic                               start_taken;
   logic                               end_taken;
 
@@ -164,16 +155,10 @@ module lst_engine
   logic         [          LANES-1:0] lane_out_ready;
   lst_triplet_t [          LANES-1:0] lane_out;
   logic         [          LANES-1:0] lane_take;
-  logic         [          LANES-1:0] lane_bare;  // a bare end marker, taken without a way
-  logic         [          LANES-1:0] lane_req;  // offers an item to the ways
-  logic         [          LANES-1:0] lane_dealt;
-  int unsigned                        lane_order [LANES];  // place among the offering lanes
-  logic         [         LANE_W-1:0] lane_next;  // round-robin start
-  logic         [         LANE_W-1:0] lane_next_d;
-  logic         [           WAYS-1:0][BACKLOG_W-1:0] backlog;  // items between deal and project
-  logic         [           WAYS-1:0][    WAY_W-1:0] way_rank;  // 0 least loaded, a cycle late
-  int unsigned                        way_pos    [ WAYS];  // place among the ready ways by rank
+  // verilator lint_off UNUSEDSIGNAL
+  // The checkers and cover points bound into the engine read the deal
   logic         [           WAYS-1:0][    LANES-1:0] way_grant;  // lane dealt to each way
+  // verilator lint_on UNUSEDSIGNAL
   logic         [           WAYS-1:0] merge_valid;
   logic         [           WAYS-1:0] merge_ready;
   lst_triplet_t [           WAYS-1:0] merge;
@@ -186,35 +171,16 @@ module lst_engine
 
   // SEED HIT TABLE
   logic         [          LANES-1:0] lane_held;  // the lane holds a slot for its seed hit
-  logic         [          LANES-1:0][SLOT_W-1:0] lane_slot;
   logic         [          LANES-1:0] lane_closing;  // gives up its slot this cycle
-  logic         [          LANES-1:0] lane_need;
-  logic         [          LANES-1:0] lane_alloc;
-  logic                               alloc_any;
-  logic         [         SLOT_W-1:0] alloc_slot;
-  logic         [          SLOTS-1:0] slot_busy;
-  logic         [          SLOTS-1:0] slot_named;  // seed index known, its items can leave
-  cnt_t         [          SLOTS-1:0] slot_seed;
-  logic         [          SLOTS-1:0] slot_closed;  // closing item or marker taken
-  logic         [          SLOTS-1:0] slot_over;  // closed past the item limit
-  logic         [          SLOTS-1:0][ITEM_W-1:0] slot_count;  // items inside projection
-  logic         [          SLOTS-1:0][ITEM_W-1:0] slot_deal;  // dealt this cycle
-  logic         [          SLOTS-1:0][ITEM_W-1:0] slot_drop;  // dropped this cycle
-  logic         [          SLOTS-1:0] slot_cand;  // the candidate out of projection is of this slot
-  logic         [          SLOTS-1:0] slot_close;
-  logic         [          SLOTS-1:0] slot_close_over;
-  logic         [          SLOTS-1:0] slot_ride;  // that candidate is the slot's last item
-  logic         [          SLOTS-1:0] slot_settled;  // closed with nothing inside
-  logic         [          SLOTS-1:0] slot_free;
   logic                               settle_valid;
-  logic         [         SLOT_W-1:0] settle_slot;
-  logic                               settle_push;
+  logic                               settle_over;  // that seed hit passed the item limit
+  cnt_t                               settle_seed;
+  logic                               cand_done;  // the candidate completes its seed hit
 
   // PROJECT AND OUTPUT
   logic                               project_out_valid;
   logic                               project_out_ready;
   lst_cand_t                          project_out;
-  logic                               cand_take;  // a candidate leaves projection
   logic         [           WAYS-1:0] drop_valid;
   cnt_t         [           WAYS-1:0] drop_seed;
   cand_entry_t                        cand_in;
@@ -224,11 +190,7 @@ module lst_engine
   logic                               cand_complete;  // a popped candidate completes its seed hit
   logic                               settle_complete;
   logic                               settle_leave;  // complete or drained after an overflow
-
-  // PREFIX PIPELINE
-  logic         [         GROUPS-1:0] group_full;
-  cnt_t         [         GROUPS-1:0] group_lead;
-  cnt_t                               lead_count;
+  cnt_t                               lead_count;  // leading complete seed hits
 
   // TABLES
   // A forced load outside an event keeps every event under one version.
@@ -446,216 +408,65 @@ module lst_engine
   end
 
   // DEAL
-  // Up to P items a cycle, each to its own ready way. The k-th offering
-  // lane from the round-robin pointer gets the k-th ready way in a ranking
-  // of the backlogs, least loaded first, whatever the seed hit. The ranking
-  // is registered and so lags the backlog by a cycle. A lane offers only
-  // while it holds a slot of the seed hit table, and a bare end marker is
-  // taken then without a way.
-  for (genvar i = 0; i < LANES; i++) begin : g_lane_item
-    assign lane_bare[i] = lane_out[i].none;
-  end
-
-  assign lane_req  = lane_out_valid & lane_held & ~lane_bare;
   assign lane_take = lane_out_valid & lane_out_ready;
 
-  function automatic int unsigned lane_distance(input int unsigned lane,
-                                                input logic [LANE_W-1:0] start);
-    return (lane >= int'(start)) ? lane - int'(start) : lane + LANES - int'(start);
-  endfunction
-
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      way_pos[w] = 0;
-      for (int v = 0; v < WAYS; v++) begin
-        if (merge_ready[v] && way_rank[v] < way_rank[w]) way_pos[w]++;
-      end
-    end
-    for (int i = 0; i < LANES; i++) begin
-      lane_order[i] = 0;
-      for (int j = 0; j < LANES; j++) begin
-        if (lane_req[j] && lane_distance(j, lane_next) < lane_distance(i, lane_next)) begin
-          lane_order[i]++;
-        end
-      end
-    end
-  end
-
-  for (genvar w = 0; w < WAYS; w++) begin : g_deal
-    for (genvar i = 0; i < LANES; i++) begin : g_lane
-      assign way_grant[w][i] = merge_ready[w] && lane_req[i] && (lane_order[i] == way_pos[w]);
-    end
-
-    always_comb begin
-      merge[w] = '0;
-      for (int i = 0; i < LANES; i++) begin
-        if (way_grant[w][i]) merge[w] = lane_out[i];
-      end
-    end
-
-    assign merge_valid[w] = (way_grant[w] != '0);
-  end
-
-  always_comb begin
-    lane_dealt = '0;
-    for (int w = 0; w < WAYS; w++) lane_dealt |= way_grant[w];
-    lane_out_ready = lane_dealt | (lane_bare & lane_held);
-    lane_next_d = lane_next;
-    for (int d = 0; d < LANES; d++) begin
-      int unsigned i;
-      i = int'(lane_next) + d;
-      if (i >= LANES) i -= LANES;
-      if (lane_dealt[i]) lane_next_d = (i + 1 == LANES) ? '0 : LANE_W'(i + 1);
-    end
-  end
-
-  // Rank of each way, ties to the lower way
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      backlog   <= '0;
-      lane_next <= '0;
-      for (int w = 0; w < WAYS; w++) way_rank[w] <= WAY_W'(w);
-    end else begin
-      for (int w = 0; w < WAYS; w++) begin
-        int unsigned rank;
-        rank = 0;
-        for (int v = 0; v < WAYS; v++) begin
-          if (backlog[v] < backlog[w] || (backlog[v] == backlog[w] && v < w)) rank++;
-        end
-        way_rank[w] <= WAY_W'(rank);
-      end
-      if (flush) begin
-        backlog   <= '0;
-        lane_next <= '0;
-      end else begin
-        for (int w = 0; w < WAYS; w++) begin
-          backlog[w] <= backlog[w] + BACKLOG_W'(merge_valid[w] && merge_ready[w])
-              - BACKLOG_W'(trip_valid[w] && trip_ready[w]);
-        end
-        lane_next <= lane_next_d;
-      end
-    end
-  end
+  lst_deal #(
+      .CFG(CFG)
+  ) u_deal (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .lane_out_valid(lane_out_valid),
+      .lane_out_ready(lane_out_ready),
+      .lane_out      (lane_out),
+      .lane_held     (lane_held),
+      .merge_valid   (merge_valid),
+      .merge_ready   (merge_ready),
+      .merge         (merge),
+      .way_grant     (way_grant),
+      .trip_valid    (trip_valid),
+      .trip_ready    (trip_ready)
+  );
 
   // SEED HIT TABLE
-  // A lane takes a free slot ahead of its next seed hit and gives it up with
-  // the closing item or marker. The slot counts the seed hit's items inside
-  // projection, from the deal to the candidate handshake out of lst_project
-  // or the minimum-hit drop, and leave events find it by seed index. A lane
-  // without a slot stalls. One slot is handed out a cycle, to a lane without
-  // one or to a lane that closes its seed hit in that cycle, so that a lane
-  // can go on with its next seed hit without a gap.
-  assign slot_free = ~slot_busy;
-
   for (genvar i = 0; i < LANES; i++) begin : g_lane_closing
     assign lane_closing[i] = lane_take[i] && lane_out[i].last;
   end
 
-  assign lane_need = (~lane_held | lane_closing) & {LANES{alloc_any}};
-
-  always_comb begin
-    alloc_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_free[s]) alloc_slot = SLOT_W'(s);
-    end
-    settle_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_settled[s]) settle_slot = SLOT_W'(s);
-    end
-  end
-
-  assign alloc_any    = (slot_free != '0);
-  assign settle_valid = (slot_settled != '0);
-
-  if (LANES > 1) begin : g_alloc_arb
-    lst_rr_arb #(
-        .N(LANES)
-    ) u_alloc_arb (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .req  (lane_need),
-        .take (alloc_any),
-        .grant(lane_alloc)
-    );
-  end else begin : g_alloc_single
-    assign lane_alloc = lane_need;
-  end
-
-  assign cand_take = project_out_valid && project_out_ready;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    always_comb begin
-      slot_deal[s]       = '0;
-      slot_close[s]      = 1'b0;
-      slot_close_over[s] = 1'b0;
-      for (int i = 0; i < LANES; i++) begin
-        if (lane_take[i] && lane_held[i] && (lane_slot[i] == SLOT_W'(s))) begin
-          slot_deal[s] = slot_deal[s] + ITEM_W'(!lane_bare[i]);
-          if (lane_out[i].last) begin
-            slot_close[s]      = 1'b1;
-            slot_close_over[s] = lane_out[i].overflow;
-          end
-        end
-      end
-      slot_drop[s] = '0;
-      for (int w = 0; w < WAYS; w++) begin
-        if (drop_valid[w] && slot_named[s] && (slot_seed[s] == drop_seed[w])) begin
-          slot_drop[s] = slot_drop[s] + 1'b1;
-        end
-      end
-    end
-
-    assign slot_cand[s] = project_out_valid && slot_named[s]
-        && (slot_seed[s] == project_out.seed_idx);
-    assign slot_ride[s] = slot_cand[s] && slot_closed[s] && !slot_over[s]
-        && (slot_count[s] == slot_drop[s] + 1'b1);
-    assign slot_settled[s] = slot_busy[s] && slot_closed[s] && (slot_count[s] == '0);
-  end
-
-  assign settle_push = settle_valid && project_out_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_busy  <= '0;
-      slot_named <= '0;
-      lane_held  <= '0;
-    end else if (flush) begin
-      slot_busy  <= '0;
-      slot_named <= '0;
-      lane_held  <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_count[s] <= slot_count[s] + slot_deal[s] - slot_drop[s]
-            - ITEM_W'(slot_cand[s] && cand_take);
-        if (slot_close[s]) begin
-          slot_closed[s] <= 1'b1;
-          slot_over[s]   <= slot_close_over[s];
-        end
-        if ((slot_ride[s] && cand_take) || (settle_push && settle_slot == SLOT_W'(s))) begin
-          slot_busy[s]  <= 1'b0;
-          slot_named[s] <= 1'b0;
-        end
-        if (alloc_any && (lane_alloc != '0) && (alloc_slot == SLOT_W'(s))) begin
-          slot_busy[s]   <= 1'b1;
-          slot_named[s]  <= 1'b0;
-          slot_closed[s] <= 1'b0;
-          slot_over[s]   <= 1'b0;
-          slot_count[s]  <= '0;
-        end
-      end
-      for (int i = 0; i < LANES; i++) begin
-        if (lane_take[i]) begin
-          slot_named[lane_slot[i]] <= 1'b1;
-          slot_seed[lane_slot[i]]  <= lane_out[i].seed_idx;
-          if (lane_closing[i]) lane_held[i] <= 1'b0;
-        end
-        if (lane_alloc[i]) begin
-          lane_held[i] <= 1'b1;
-          lane_slot[i] <= alloc_slot;
-        end
-      end
-    end
-  end
+  lst_seed_table #(
+      .CFG(CFG)
+  ) u_seed_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .ev_begin         (ev_start),
+      .ev_active        (state != ST_IDLE),
+      .lane_take        (lane_take),
+      .lane_closing     (lane_closing),
+      .lane_out         (lane_out),
+      .lane_held        (lane_held),
+      .project_out_valid(project_out_valid),
+      .project_out_ready(project_out_ready),
+      .project_seed     (project_out.seed_idx),
+      .drop_valid       (drop_valid),
+      .drop_seed        (drop_seed),
+      .cand_done        (cand_done),
+      .settle_valid     (settle_valid),
+      .settle_over      (settle_over),
+      .settle_seed      (settle_seed),
+      .noroad_take      (disp_take && noroad),
+      .noroad_seed      (coinc_ctx.seed.seed_idx),
+      .cand_complete    (cand_complete),
+      .cand_seed        (cand_head.cand.seed_idx),
+      .settle_leave     (settle_leave),
+      .settle_complete  (settle_complete),
+      .settle_leave_seed(cand_head.done_idx),
+      .done             (done),
+      .settled_count    (settled_count),
+      .item_trunc       (item_trunc),
+      .trunc_low        (trunc_low),
+      .lead_count       (lead_count)
+  );
 
   // SEED PARAMETERS
   lst_expand_par #(
@@ -726,10 +537,10 @@ module lst_engine
   // A seed hit counts as complete only once its completion leaves this
   // queue, so a cut never counts a candidate that it discards.
   assign cand_in.has_cand  = project_out_valid;
-  assign cand_in.cand_done = (slot_ride != '0);
+  assign cand_in.cand_done = cand_done;
   assign cand_in.done      = settle_valid;
-  assign cand_in.done_over = slot_over[settle_slot];
-  assign cand_in.done_idx  = slot_seed[settle_slot];
+  assign cand_in.done_over = settle_over;
+  assign cand_in.done_idx  = settle_seed;
   assign cand_in.cand      = project_out;
 
   lst_fifo #(
@@ -785,48 +596,9 @@ module lst_engine
     endcase
   end
 
-  // LEADING COMPLETE SEED HITS
-  // The first stage finds the complete groups and the lead inside each
-  // group, the second the first incomplete group. Only a cut reads the
-  // result, once the bitmap has stopped changing and PREFIX_WAIT cycles
-  // have passed.
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_full[g] <= &done[g*GROUP+:GROUP];
-      group_lead[g] <= cnt_t'(GROUP);
-      for (int b = GROUP - 1; b >= 0; b--) begin
-        if (!done[g*GROUP+b]) group_lead[g] <= cnt_t'(b);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lead_count <= cnt_t'(SEEDS);
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (!group_full[g]) lead_count <= cnt_t'(g * GROUP) + group_lead[g];
-    end
-  end
-
-  // COMPLETION AND COUNTERS
-  // A closing marker past the item limit ends the prefix at its seed hit.
-  // That seed hit never counts as complete, so lead_count stops there too.
-  always_comb begin
-    trunc_any  = 1'b0;
-    trunc_next = trunc_low;
-    for (int i = 0; i < LANES; i++) begin
-      if (lane_take[i] && lane_out[i].last && lane_out[i].overflow) begin
-        trunc_any = 1'b1;
-        if (lane_out[i].seed_idx < trunc_next) trunc_next = lane_out[i].seed_idx;
-      end
-    end
-  end
-
+  // COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done           <= '0;
-      settled_count  <= '0;
-      item_trunc     <= 1'b0;
-      trunc_low      <= '1;
       noroad_count   <= '0;
       halt_count     <= '0;
       loop_cycles    <= '0;
@@ -835,10 +607,6 @@ module lst_engine
       end_prefix     <= '0;
     end else if (state == ST_IDLE) begin
       if (ev_start) begin
-        done           <= '0;
-        settled_count  <= '0;
-        item_trunc     <= 1'b0;
-        trunc_low      <= '1;
         noroad_count   <= '0;
         halt_count     <= '0;
         loop_cycles    <= '0;
@@ -847,18 +615,7 @@ module lst_engine
         end_prefix     <= '0;
       end
     end else begin
-      if (disp_take && noroad) begin
-        done[SEED_W'(coinc_ctx.seed.seed_idx)] <= 1'b1;
-        noroad_count <= noroad_count + 1'b1;
-      end
-      if (cand_complete) done[SEED_W'(cand_head.cand.seed_idx)] <= 1'b1;
-      if (settle_complete) done[SEED_W'(cand_head.done_idx)] <= 1'b1;
-      settled_count <= settled_count + cnt_t'(disp_take && noroad) + cnt_t'(cand_complete)
-          + cnt_t'(settle_leave);
-      if (trunc_any && !flush) begin
-        item_trunc <= 1'b1;
-        trunc_low  <= trunc_next;
-      end
+      if (disp_take && noroad) noroad_count <= noroad_count + 1'b1;
       halt_count <= halt_count + HALT_W'($countones(lane_halt));
 
       // Loop time runs from the first seed hit leaving coinc to the last,
@@ -883,18 +640,6 @@ module lst_engine
     out_valid && !out_ready |=> out_valid && $stable(
       out
   ));
-  a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!cand_complete || !done[SEED_W'(cand_head.cand.seed_idx)])
-      && (!settle_complete || !done[SEED_W'(cand_head.done_idx)]));
-  a_noroad_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_take && noroad |-> !done[SEED_W'(coinc_ctx.seed.seed_idx)]);
-  a_done_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!(disp_take && noroad && cand_complete) || coinc_ctx.seed.seed_idx != cand_head.cand.seed_idx)
-      && (!(disp_take && noroad && settle_leave) || coinc_ctx.seed.seed_idx != cand_head.done_idx)
-      && (!(cand_complete && settle_leave) || cand_head.cand.seed_idx != cand_head.done_idx));
   a_hold_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(pend_valid && hold_valid));
   a_done_pulse :
@@ -912,102 +657,6 @@ module lst_engine
   a_seed_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_take |-> coinc_ctx.seed.seed_idx < seed_total);
-
-  // DEAL CHECKS
-  // Each way takes at most one item a cycle and only when ready, each lane
-  // item goes to at most one way, and every item taken from a lane enters a
-  // way, bare end markers aside.
-  for (genvar w = 0; w < WAYS; w++) begin : g_way_check
-    a_backlog_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      backlog[w] != '1 && !(backlog[w] == '0 && trip_valid[w] && trip_ready[w]));
-    a_way_one_item :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_grant[w]));
-    a_way_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) merge_valid[w] |-> merge_ready[w]);
-    // A ready way left out is never less loaded than a way dealt to
-    for (genvar v = 0; v < WAYS; v++) begin : g_other
-      a_least_loaded :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        merge_valid[w] && merge_ready[v] && !merge_valid[v] |-> way_rank[w] < way_rank[v]);
-      if (v < w) begin : g_apart
-        a_rank_apart :
-        assert property (@(posedge clk) disable iff (!rst_n) way_rank[w] != way_rank[v]);
-      end
-    end
-  end
-
-  for (genvar i = 0; i < LANES; i++) begin : g_lane_check
-    logic [WAYS-1:0] lane_ways;
-
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
-      assign lane_ways[w] = way_grant[w][i];
-    end
-
-    a_lane_one_way :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_ways));
-    a_lane_item_held :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      lane_out_valid[i] && !lane_out_ready[i] |=> lane_out_valid[i] && $stable(
-        lane_out[i]
-    ));
-    a_lane_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      lane_held[i] |-> slot_busy[lane_slot[i]] && !slot_closed[lane_slot[i]]);
-    a_lane_take_held :
-    assert property (@(posedge clk) disable iff (!rst_n) lane_take[i] |-> lane_held[i]);
-    for (genvar j = 0; j < i; j++) begin : g_other
-      a_lane_slots_apart :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        lane_held[i] && lane_held[j] |-> lane_slot[i] != lane_slot[j]);
-    end
-  end
-
-  a_deal_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $countones(lane_take & ~lane_bare) == $countones(merge_valid & merge_ready));
-  a_deal_fills :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $countones(merge_valid) == (($countones(lane_req) < $countones(merge_ready)) ? $countones(
-      lane_req
-  ) : $countones(
-      merge_ready
-  )));
-
-  // OPEN SEED HIT CHECKS
-  // A seed index is open in one slot at most, and every item that leaves
-  // projection finds its slot.
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
-    a_named_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_named[s] |-> slot_busy[s]);
-    a_count_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      slot_busy[s] |-> 32'(slot_drop[s]) + 32'(slot_cand[s] && cand_take) <= 32'(slot_count[s]));
-    a_closed_no_deal :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      slot_busy[s] && slot_closed[s] |-> slot_deal[s] == '0 && !slot_close[s]);
-    for (genvar t = 0; t < s; t++) begin : g_other
-      a_seed_one_slot :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        slot_named[s] && slot_named[t] |-> slot_seed[s] != slot_seed[t]);
-    end
-  end
-
-  for (genvar w = 0; w < WAYS; w++) begin : g_drop_check
-    logic [SLOTS-1:0] drop_slots;
-
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      assign drop_slots[s] = slot_named[s] && (slot_seed[s] == drop_seed[w]);
-    end
-
-    a_drop_slot :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      drop_valid[w] |-> $onehot(drop_slots));
-  end
-
-  a_cand_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    project_out_valid |-> $onehot(slot_cand));
 
   // COMPLETION CHECKS
   // Items of each seed index inside projection, counted from the deal and
@@ -1027,7 +676,7 @@ module lst_engine
         in_flight_next[SEED_W'(drop_seed[w])] = in_flight_next[SEED_W'(drop_seed[w])] - 1;
       end
     end
-    if (cand_take) begin
+    if (project_out_valid && project_out_ready) begin
       in_flight_next[SEED_W'(project_out.seed_idx)] = in_flight_next[SEED_W'(project_out.seed_idx)] - 1;
     end
   end
@@ -1056,19 +705,19 @@ module lst_engine
 
   a_ride_complete :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    cand_take && cand_in.cand_done |-> in_flight_next[SEED_W'(project_out.seed_idx)] == 0
+    project_out_valid && project_out_ready && cand_done |-> in_flight_next[SEED_W'(project_out.seed_idx)] == 0
       && closing_seen[SEED_W'(project_out.seed_idx)]);
   a_settle_complete :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    settle_push |-> in_flight_next[SEED_W'(slot_seed[settle_slot])] == 0
-      && closing_seen[SEED_W'(slot_seed[settle_slot])]);
+    settle_valid && project_out_ready |-> in_flight_next[SEED_W'(settle_seed)] == 0
+      && closing_seen[SEED_W'(settle_seed)]);
   a_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     (!cand_complete || in_flight[SEED_W'(cand_head.cand.seed_idx)] == 0)
       && (!settle_leave || in_flight[SEED_W'(cand_head.done_idx)] == 0));
   a_inside_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (!cand_take || in_flight[SEED_W'(project_out.seed_idx)] != 0));
+    !(project_out_valid && project_out_ready) || in_flight[SEED_W'(project_out.seed_idx)] != 0);
 
   a_align_in_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -1084,7 +733,7 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     state == ST_END |-> !(pend_valid || hold_valid || align_out_valid || coinc_out_valid
       || (merge_valid != '0) || (par_valid != '0) || (trip_valid != '0) || cand_valid || loop_arm
-      || loop_on) && (lane_free == '1) && (slot_named == '0));
+      || loop_on) && (lane_free == '1) && (u_seed_table.slot_named == '0));
 `endif
 
 endmodule

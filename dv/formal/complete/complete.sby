@@ -67,6 +67,8 @@ evseq: prep -top lst_evseq_complete_fv
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv
+../../../rtl/engine/lst_deal.sv
+../../../rtl/engine/lst_seed_table.sv
 ../../../rtl/engine/lst_engine.sv
 lst_engine_complete_fv.sv
 lst_evseq_complete_fv.sv

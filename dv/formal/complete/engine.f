@@ -21,5 +21,7 @@ lst_expand_par.sv
 lst_project_way.sv
 lst_project.sv
 lst_lane.sv
+lst_deal.sv
+lst_seed_table.sv
 lst_engine.sv
 lst_engine_complete_fv.sv

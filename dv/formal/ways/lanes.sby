@@ -48,6 +48,8 @@ cutpoint -noscopeinfo w:*.u_way.g_part?*?.phi_part w:*.u_way.g_part?*?.z_part
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv
+../../../rtl/engine/lst_deal.sv
+../../../rtl/engine/lst_seed_table.sv
 ../../../rtl/engine/lst_engine.sv
 ../complete/lst_engine_complete_fv.sv
 lst_way_check.sv

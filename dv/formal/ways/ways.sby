@@ -55,6 +55,8 @@ opt_clean
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv
+../../../rtl/engine/lst_deal.sv
+../../../rtl/engine/lst_seed_table.sv
 ../../../rtl/engine/lst_engine.sv
 ../complete/lst_engine_complete_fv.sv
 lst_way_check.sv

@@ -16,6 +16,8 @@
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv
+../../../rtl/engine/lst_deal.sv
+../../../rtl/engine/lst_seed_table.sv
 ../../../rtl/engine/lst_engine.sv
 tb_seed_model_pkg.sv
 tb_store_reader.sv
