@@ -332,7 +332,8 @@ single road reach half that road rate in one lane. It holds its store
 responses back while its 128-hit buffer is full. Its input register and
 encoder hold at most three seed hits. Behind the encoder it holds at most
 40 roads, each from the cycle in which the encoder sends it until its bins
-have been walked and its last triplet has left the lane.
+have been walked and its last triplet has left the lane. The design
+asserts this limit.
 
 Each triplet carries
 
@@ -401,21 +402,48 @@ For each projection layer L (in ascending layer order, projection table 0 to
 
 ``z_pred = ((c_z0 * z0 + c_tanl * tanl + 2048) >>> 12) + off_z``
 
-with the engine's projection coefficients of layer L. The predicted bin is
-``pb = (phi_pred - phi_low_L) >>> shift_L`` with layer L's binning table. The
-engine reads the hits of the occupied bins from ``pb - range`` to
-``pb + range`` that lie inside 0 to 511. A hit is inside the windows when
-``|phi - phi_pred| <= win_phi`` and ``|z - z_pred| <= win_z``. Of the hits
-inside, the one with the smallest ``|phi - phi_pred|`` is kept, the lower id
-on a tie. A layer with no hit inside has no hit.
+with the engine's projection coefficients of layer L. With layer L's
+binning, ``bin(x) = (x - phi_low_L) >>> shift_L``, the predicted bin is
+``pb = bin(phi_pred)``, and the phi window reaches the bins from
+``bin(phi_pred - win_phi)`` to ``bin(phi_pred + win_phi)`` (the clip).
+These three values are computed signed, as wide as the prediction, with a
+floor shift. The engine reads the hits of the occupied bins of the span
+
+``max(pb - range, bin(phi_pred - win_phi), 0)`` to
+``min(pb + range, bin(phi_pred + win_phi), 511)``
+
+that is the part of the range around ``pb`` inside the clip, cut to 0 to
+511 only at the end. A window across a layer edge therefore keeps bin 0 or
+bin 511 and never wraps, and the span is empty when its first bin is above
+its last, for example when the high bound is below 0 or the low bound above
+511.
+
+A hit is inside the windows when ``|phi - phi_pred| <= win_phi`` and
+``|z - z_pred| <= win_z``. Of the hits inside, the one with the smallest
+``|phi - phi_pred|`` is kept, the lower id on a tie. A layer with no hit
+inside has no hit. The clip removes only bins whose hits all lie outside
+the phi window, and such a hit is never kept, so the kept hit, and every
+track, is the same as when the whole range is read. Only the number of
+reads depends on the clip.
+
+The binning tables used here, for ``pb`` and for the clip, are those of the
+event's own table version, which the engine holds from the event's
+processing start. Ingest switches to a new version at the next event's
+header (see Tables and commit), which can arrive while the engine still
+projects this event.
 
 The candidate has 3 hits plus one per projection layer with a hit. A
 candidate with fewer hits than ``min_hits`` (values below 3 count as 3) is
 dropped and counted. Its mask has a bit per layer with a hit.
 
-Each projection way has its own reader on each projection layer and works
-through its items in the order it took them, and from the deal to its
-result it holds at most 40 items. Candidates leave projection
+Each projection way has a search per projection layer, each with its own
+reader. The three searches take the way's items in the order the way took
+them but run independently, so one search can be several items ahead of
+another, and a search whose span holds no occupied bin costs no read. The
+way joins the three results of each item and passes its candidates on in
+the order it took the items. From the deal to its result, that is in its
+seed FIFO, its seed-parameter stage and the way, a way holds at most 40
+items, and the design asserts this limit. Candidates leave projection
 one per cycle, round-robin over the ways that have one. A candidate dropped
 under ``min_hits`` leaves its way in the cycle it is ready, in every way at
 once, and is counted there, so the drop total can grow by up to P in
@@ -428,7 +456,7 @@ its items has left projection. Completion is never reported while an item
 of the seed hit is still inside projection, that is in a seed FIFO, the
 seed-parameter stage, a way or the output stage.
 
-A triplet whose windows hold no occupied bin on any projection layer reads
+A triplet whose spans hold no occupied bin on any projection layer reads
 no store, so its result can leave ahead of items that other ways took
 earlier. Projection keeps no fixed latency between ways, and the items of
 one seed hit can leave it in any order. Duplicate removal puts them back in
@@ -438,9 +466,32 @@ Store reads
 ~~~~~~~~~~~
 
 Expand and projection read a layer's hits through bin reads. A read names
-bin K, bin K-1 or both, and its hits come back bin K-1 first, newest first
-within a bin. Each layer's processing buffer is split into two banks by bin
-parity, so the two bins of a read are in different banks.
+bin K, bin K-1 or both. Each layer's processing buffer is split into two
+banks by bin parity, so the two bins of a read are in different banks. A
+reader takes a read's hits as responses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Description
+   * - ``valid[1:0]``
+     - ``valid[p]`` is set when ``hit[p]`` holds a hit of bank p (bins of parity p)
+   * - ``hit[1:0]``
+     - the hits, each with its id, phi and z
+   * - ``last``
+     - set on the read's last response
+
+A response carries at least one hit and is taken whole in the cycle in
+which the reader accepts it.
+
+* An expand lane gets one hit per response, in ``hit[0]`` with ``valid``
+  equal to 1, bin K-1 first and newest first within a bin.
+* A projection way gets up to one hit of each bank per response, so up to
+  two hits a cycle. Which hits of the read share a response, and the order
+  in which they come, are free. The kept hit does not depend on that order,
+  because the smallest residual with the lower id on a tie picks one hit of
+  any set.
 
 The readers of a layer are the N expand lanes of the engine that uses it as
 a bitmap layer (readers 0 to N-1) and the P projection ways of the other
@@ -452,10 +503,10 @@ Each bank of a layer has C read copies, with C per layer given in
 and count-1 row into all copies of its bank in the same cycle, so the copies
 always hold the same buffer. Each reader uses one copy: lane i uses copy
 i mod C, and projection way w uses copy C - 1 - (w mod C). What a reader
-sees does not depend on C: its hits and their order are as above, and only
-the cycles in which they arrive change. A copy holds, per buffer and parity
-bank, one 128 x 64 one-port SRAM for hits and next pointers and one 128 x 64
-register file for head and count-1. That is eight macros per copy, so a
+sees does not depend on C: its hits, and a lane's order, are as above, and
+only the cycles in which they arrive change. A copy holds, per buffer and
+parity bank, one 128 x 64 one-port SRAM for hits and next pointers and one
+128 x 64 register file for head and count-1. That is eight macros per copy, so a
 layer's store has 8C macros besides the seed list of layers 3 and 6.
 
 * Each bank copy has one lookup port for the head and count of its bins, so
@@ -466,7 +517,9 @@ layer's store has 8C macros besides the seed list of layers 3 and 6.
   only the port left takes that port.
 * Each bank copy returns one hit per cycle, round-robin between the copy's
   readers that have a chain in progress and room for the hit. A reader that
-  cannot take a hit loses its turn and never holds the bank.
+  cannot take a hit loses its turn and never holds the bank. A projection
+  way's two hits of one cycle come from the two banks of its copy, each
+  served under this rule, so each bank copy still returns one hit a cycle.
 * A reader that keeps asking waits at most R - 1 cycles for a lookup port
   and at most R - 1 cycles for each bank, with R the number of readers on
   its copy.
@@ -1216,7 +1269,7 @@ Every table register is a shadow (see Tables and commit).
      - PROJ_RANGE(e, k)
      - RW
      - 0
-     - bits 2:0 bins read each side
+     - bits 2:0 bins read each side of ``pb``, within the clip
    * - E + 0x800 + 4 m
      - MAP(e, m)
      - RW
@@ -1232,9 +1285,16 @@ Meeting requests
 
 * Several readers of one bank copy (lanes of one engine and ways of the
   other engine's projection) ask for it in one cycle. The bank copy starts
-  one chain and returns one hit per cycle, in the order given under Store
-  reads. The order is free and does not change the tracks of a complete
-  event.
+  one chain and returns one hit per cycle. A lane gets its hits in the order
+  given under Store reads, and a way gets up to one hit of each bank a
+  cycle in any order. Which reader is served first is free and does not
+  change the tracks of a complete event.
+* The three layer searches of a way finish an item in different cycles:
+  the way waits for all three and passes its items on in the order it took
+  them.
+* The next event's header switches ingest to a new table version while an
+  engine still projects the previous event: that projection keeps the
+  binning of its own event's version for the predicted bin and the clip.
 * A seed hit with roads finds several lanes free: it goes to the
   lowest-numbered one.
 * Several lanes offer an item in one cycle: the merge deals up to P of
