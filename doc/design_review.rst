@@ -9,7 +9,16 @@ revised plan was reviewed again in the same way and its five cases are R10 to
 R14. The plan for store read copies, one seed-parameter stage per engine and
 projection ways got the same review, and its five cases are R15 to R19.
 When projection items came to be dealt to ways one by one, that plan was
-reviewed again, and its five cases are R20 to R24.
+reviewed again, and its five cases are R20 to R24. The minimal build still
+cut events after that, because a way paid about 2.9 cycles per item for
+reading 1.3 to 1.9 hits per layer. The plan to decouple a way's layer
+searches, clip each span to the bins its phi window reaches and take one
+hit of each parity bank per cycle was reviewed in the same way, and its
+four cases are R25 to R28. That review also worked through two hits for
+one reader in a cycle while another reader waits, a full result queue on
+one layer beside an empty one, a cut during a two-hit response, two hits
+of one cycle that tie, and completion counted across ways, and found no
+fault in them.
 
 The table keeps each fault that held, with its fix, the tests and runs that
 cover it and their status. Runs are named as ``make test`` prints them (a
@@ -426,3 +435,58 @@ only, is named too.
        1,129) against the model, expand (runs at and past the limit),
        engine (the item limit event), egress and csr (the flag and count).
      - Passing in ``make test``.
+   * - R25. A commit bound to event k+1 changes layer 4's shift from 3 to
+       2, and k+1's header reaches ingest while engine A still projects k.
+       A clip taken from ingest's live binning reads bins 22 to 28 in place
+       of 11 to 14 and finds no hit, so the candidate is dropped or leaves
+       with the wrong mask.
+     - high
+     - The clip uses the binning of the event's own table version, which
+       the engine holds from its processing start, as the predicted bin
+       already does.
+     - ``make test``: top_minimal/commit_shift (a commit that changes layer
+       4's shift from 3 to 2 binds to the event behind a heavy one, whose
+       header arrives 40 cycles after the heavy event is filled, while its
+       layer 4 reads need at least 448 cycles, against the model).
+     - Open. The run passes on the way before this change.
+   * - R26. With ``phi_low`` 1000, shift 3, ``phi_pred`` 1010, ``win_phi``
+       20 and range 2, a 9-bit unsigned low bound (990 - 1000) wraps to
+       bin 510. The span 510 to 3 is empty, and the hit at strip 1004 (bin
+       0, residual 6) that the specification keeps is never read. The top
+       edge at bin 511 fails the same way.
+     - high
+     - Both bounds are signed, as wide as the prediction, floor-shifted and
+       cut to 0 to 511 at the end. The span is empty only when its high
+       bound is below 0, its low bound above 511, or the clip misses the
+       range.
+     - ``make test``: project_way (windows across bin 0 and bin 511 and a
+       prediction outside 16 bits, against the model), top/edge_roads.
+       The model's own tests (``dv/model/test_lst_model.py``, outside
+       make) check the span at both edges and out of reach.
+     - Open.
+   * - R27. Without the fitter, the R-z filter and duplicate removal every
+       candidate is a track. Egress sends 3n + 2 words for n tracks, so
+       above about 71 tracks an event on average its buffer fills and
+       events are truncated, and above about 105 candidates the emission
+       of duplicate removal outlasts the period.
+     - medium
+     - The minimal build's runs print the candidates per event and the
+       egress buffer's peak fill. The sample's mean of 38.6 and maximum of
+       56 are inside both limits.
+     - ``make test``: top_minimal/sample_2000 and
+       top_minimal/sample_2000_spread (no truncation, with both figures
+       printed).
+     - Open. Before this change the runs printed a mean of 38.6 and a
+       maximum of 56 candidates and failed on cut events
+       (top_minimal/sample_2000, top_minimal/sample_2000_spread).
+   * - R28. Job and result queues per layer and a second hit path per layer
+       add an estimated 15,000 to 20,000 cells to a way of 45,000, near the
+       about 60,000 cells that one layout run fits in 24 GB.
+     - medium
+     - The layer search is a module of its own (lst_project_search). The
+       way's synthesized cells are given before and after the change, and
+       past about 55,000 cells make pnr places the search on its own.
+     - ``make synth-unit-project_way`` and the projection layout runs
+       (``make pnr-unit-project_way``, ``make pnr-unit-project``), outside
+       CI.
+     - Open. Before this change synth-unit-project_way gave 45,253 cells.
