@@ -1453,21 +1453,6 @@ KINDS = {
 # as (holds, text) pairs from the model and, in a run, from the observed
 # trailers (a dict of decoded trailers by tag).
 
-def projection_reads(event, tables, candidate, bins=512):
-    """Hits that projection reads for a candidate, per projection layer."""
-    layers = lst_core.ENGINE_LAYERS[candidate["engine"]]
-    eng = tables["eng"][candidate["engine"]]
-    reads = []
-    for k, layer in enumerate(layers["proj"]):
-        coef = eng["proj"][k]
-        phi_pred, _ = lst_core.predict(coef, candidate["par"])
-        ing = tables["ing"][layer]
-        pb = (phi_pred - ing["phi_low"]) >> ing["shift"]
-        low, high = max(pb - coef["range"], 0), min(pb + coef["range"], bins - 1)
-        reads.append(sum(1 for hit in event.hits[layer] if low <= hit[2] <= high))
-    return reads
-
-
 def facts_seed_duplicates(case, model, build, trailers):
     """Every spread event has one engine B seed hit whose items tie on
     chi-square, are more than the ways, and read more hits in projection
@@ -1481,7 +1466,7 @@ def facts_seed_duplicates(case, model, build, trailers):
         items = result.candidates[1]
         if not items:
             continue
-        reads = [sum(projection_reads(result.event, result.tables, c)) for c in items]
+        reads = [sum(lst_core.projection_reads(result.event, result.tables, c)) for c in items]
         tag = result.event.tag
         facts.append((len({c["seed"] for c in items}) == 1
                       and len({c["chi2"] for c in items}) == 1
@@ -1551,7 +1536,7 @@ def facts_way_cut(case, model, build, trailers):
     heavy = len(case["light"])
     items = [c for c in result.candidates[0] if c["seed"] == heavy]
     copies = build["copies"][lst_core.ENGINE_LAYERS[0]["proj"][0]]
-    reads = sum(projection_reads(result.event, result.tables, c)[0] for c in items)
+    reads = sum(lst_core.projection_reads(result.event, result.tables, c)[0] for c in items)
     bound = reads // copies
     window = result.event.cut_cycle - result.event.fill_cycle
     facts = [

@@ -604,6 +604,12 @@ def check_loop_saturated(target, model, counters, tally, build):
                 and items == seeds * per_seed,
                 f"engine {suffix}: {seeds} seed hits with {roads} roads and {items} items, "
                 f"not {target['roads']} roads and {per_seed} items each")
+    reads = [sum(st["proj_reads"][k] for st in stats) for k in range(len(layers))]
+    projected_items = sum(st["projected"] for st in stats)
+    tally.check(projected_items == items
+                and all(r == items * target["hits_read"] for r in reads),
+                f"engine {suffix}: {projected_items} items projected with {reads} hits read "
+                f"per layer, not {target['hits_read']} hits of every layer per item")
     held = LANE_FRONT_SEEDS + 2 + (LANE_ROADS - 2) // target["roads"]
     left = max(seeds - build["lanes"] * held, 0)
     projected = left * per_seed - build["ways"] * WAY_ITEMS

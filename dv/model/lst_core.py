@@ -300,6 +300,31 @@ def predict(coef, par):
     return phi, z
 
 
+def projection_span(coef, ing, phi_pred, bins=512):
+    """Predicted bin and the first and last bin that projection reads on one
+    layer: the range around pb inside the bins of phi_pred -/+ win_phi, cut
+    to the layer's bins only at the end, so that a window past an edge never
+    wraps. The span is empty when its first bin is above its last."""
+    pb = (phi_pred - ing["phi_low"]) >> ing["shift"]
+    clip_low = (phi_pred - coef["win_phi"] - ing["phi_low"]) >> ing["shift"]
+    clip_high = (phi_pred + coef["win_phi"] - ing["phi_low"]) >> ing["shift"]
+    low = max(pb - coef["range"], clip_low, 0)
+    high = min(pb + coef["range"], clip_high, bins - 1)
+    return pb, low, high
+
+
+def projection_reads(event, tables, candidate, bins=512):
+    """Hits that projection reads for a candidate, per projection layer."""
+    layers = ENGINE_LAYERS[candidate["engine"]]
+    eng = tables["eng"][candidate["engine"]]
+    reads = []
+    for k, layer in enumerate(layers["proj"]):
+        phi_pred, _ = predict(eng["proj"][k], candidate["par"])
+        _, low, high = projection_span(eng["proj"][k], tables["ing"][layer], phi_pred, bins)
+        reads.append(sum(1 for hit in event.hits[layer] if low <= hit[2] <= high))
+    return reads
+
+
 def road_members(eng, positions, n, seed_bins, hit_bins, bins):
     """members[s, r, h]: hit h (in read order) lies in a bin that road r
     covers for seed hit s. Every hit is checked against every road."""
@@ -338,7 +363,8 @@ def run_engine(event, tables, engine, build):
     seed_bins = np.array([h[2] for h in hits[seed_layer]], dtype=np.int64)
     stats = {"seeds": len(seed_bins), "noroad": 0, "halts": 0, "roads": 0,
              "triplets": 0, "rz_drops": 0, "minhit_drops": 0, "chi_drops": 0,
-             "candidates": 0, "items": [0] * len(seed_bins), "overflow": None}
+             "candidates": 0, "items": [0] * len(seed_bins), "overflow": None,
+             "projected": 0, "proj_reads": [0, 0, 0]}
     candidates = []
     if len(seed_bins) == 0:
         return candidates, stats
@@ -435,14 +461,15 @@ def triplet_candidate(event, tables, engine, build, by_bin, seed_id, x_id, y_id,
         par.append(sat((c[0] * v[0] + c[1] * v[1] + c[2] * v[2] + 2048) >> 12, 18))
 
     # projection: smallest phi residual inside the windows, lower id on a tie
+    stats["projected"] += 1
     proj_mask = 0
     for k, layer in enumerate(layers["proj"]):
         coef = eng["proj"][k]
         phi_pred, z_pred = predict(coef, par)
-        ing = tables["ing"][layer]
-        pb = (phi_pred - ing["phi_low"]) >> ing["shift"]
+        _, low, high = projection_span(coef, tables["ing"][layer], phi_pred, build["bins"])
         best = None
-        for bin_ in range(max(pb - coef["range"], 0), min(pb + coef["range"], build["bins"] - 1) + 1):
+        for bin_ in range(low, high + 1):
+            stats["proj_reads"][k] += len(by_bin[layer].get(bin_, ()))
             for hit_id in by_bin[layer].get(bin_, ()):
                 hit = hits[layer][hit_id]
                 dphi = abs(hit[0] - phi_pred)

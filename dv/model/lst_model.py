@@ -555,7 +555,8 @@ def gen(case_path, outdir, build):
 
 def candidate_figures(model):
     """Candidates per processed event after the minimum-hit check, that is
-    before the chi-square cut, per engine and in all."""
+    before the chi-square cut, per engine and in all, and the hits read per
+    projected triplet on each projection layer."""
     results = [r for r in model["results"] if not r.stalled and r.processed]
     if not results:
         return []
@@ -564,9 +565,22 @@ def candidate_figures(model):
     for name, values in (("A", [c[0] for c in counts]), ("B", [c[1] for c in counts])):
         parts.append(f"engine {name} mean {np.mean(values):.1f}, max {max(values)}")
     totals = [sum(c) for c in counts]
-    return [f"PERF candidates per event after the minimum-hit check: mean "
-            f"{np.mean(totals):.1f}, max {max(totals)} over {len(totals)} events "
-            f"({'; '.join(parts)}), against {lst_core.CANDIDATES_MAX} places"]
+    lines = [f"PERF candidates per event after the minimum-hit check: mean "
+             f"{np.mean(totals):.1f}, max {max(totals)} over {len(totals)} events "
+             f"({'; '.join(parts)}), against {lst_core.CANDIDATES_MAX} places"]
+
+    # hits in the clipped spans, the figure that the testbench measures
+    for engine, name in enumerate("AB"):
+        projected = sum(r.engine_stats[engine]["projected"] for r in results)
+        if not projected:
+            continue
+        reads = [sum(r.engine_stats[engine]["proj_reads"][k] for r in results)
+                 for k in range(3)]
+        layers = lst_core.ENGINE_LAYERS[engine]["proj"]
+        text = ", ".join(f"{reads[k] / projected:.3f} (layer {layers[k] + 1})" for k in range(3))
+        lines.append(f"PERF model engine {name}: reads per projected triplet {text} "
+                     f"over {projected} triplets")
+    return lines
 
 
 def observed_trailers(outdir):

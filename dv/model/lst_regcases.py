@@ -248,9 +248,11 @@ def case_commit_protect(case, rng):
 def case_loop_saturate(case, rng):
     """One event whose engine A loop outlasts the 16-bit loop time. Every
     seed hit fires the same roads, each of x_hits by y_hits triplets, and
-    every triplet predicts the same bin on each projection layer, whose range
-    covers all of that layer's hits and none inside the windows. The minimum
-    hit count drops every candidate, so nothing fills the candidate buffer."""
+    every triplet predicts the same bin on each projection layer. The range
+    and the phi window cover all of that layer's hits, so the clip keeps
+    every bin of the range, and the z window takes none of them. The
+    minimum hit count drops every candidate, so nothing fills the candidate
+    buffer."""
     tables = lst_cases.flat_tables()
     eng = tables["eng"][0]
     eng["align"] = [{"ratio": 0, "offset": 0, "reverse": 0},
@@ -265,7 +267,7 @@ def case_loop_saturate(case, rng):
     predicted = case["predicted_bin"]
     reach = 7
     for proj in eng["proj"]:
-        proj.update({"off_phi": predicted, "off_z": 0, "win_phi": 0, "win_z": 0,
+        proj.update({"off_phi": predicted, "off_z": 0, "win_phi": reach, "win_z": 0,
                      "range": reach})
 
     hits = case["hits"]

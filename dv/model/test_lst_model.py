@@ -717,7 +717,7 @@ class LoopSaturate(unittest.TestCase):
             case = json.load(f)
         for name, build in lst_core.BUILDS.items():
             tally = self.floor_checks(case, build)
-            self.assertEqual((tally.passed, tally.failed), (2, 0), name)
+            self.assertEqual((tally.passed, tally.failed), (3, 0), name)
 
     def test_one_road_per_seed_hit_cannot(self):
         # With one road each, the limits let a lane hold 43 seed hits, so
@@ -727,7 +727,7 @@ class LoopSaturate(unittest.TestCase):
         case.update({"roads": 1, "x_hits": 6, "y_hits": 6})
         case["targets"]["loop_saturated"].update({"roads": 1, "triplets_per_road": 36})
         tally = self.floor_checks(case, lst_core.BUILD_MINIMAL)
-        self.assertEqual((tally.passed, tally.failed), (1, 1))
+        self.assertEqual((tally.passed, tally.failed), (2, 1))
 
 
 class SeedDuplicates(unittest.TestCase):
@@ -1122,6 +1122,7 @@ class ItemNumber(unittest.TestCase):
     tearDown = CheckMode.tearDown
     gen = CheckMode.gen
     write_observed = CheckMode.write_observed
+    write_arrivals = CheckMode.write_arrivals
     run_check = CheckMode.run_check
 
     def test_numbered_after_the_filter(self):
@@ -1240,10 +1241,66 @@ class ItemNumber(unittest.TestCase):
             stimulus = lst_cases.build_case(json.load(f))
         model = lst_model.run_model(stimulus, self.NO_RZ)
         lines = lst_model.candidate_figures(model)
-        self.assertEqual(len(lines), 1)
+        self.assertEqual(len(lines), 3)
         self.assertRegex(lines[0], r"^PERF candidates per event after the minimum-hit check: "
                                    r"mean 42\.0, max 75 over 9 events \(engine A mean 30\.0, "
                                    r"max 75; engine B mean 12\.0, max 36\)")
+        results = [r for r in model["results"] if r.processed]
+        for engine, name in enumerate("AB"):
+            stats = [r.engine_stats[engine] for r in results]
+            projected = sum(st["triplets"] - st["rz_drops"] for st in stats)
+            first = lst_core.ENGINE_LAYERS[engine]["proj"][0] + 1
+            self.assertRegex(lines[1 + engine],
+                             rf"^PERF model engine {name}: reads per projected triplet "
+                             rf"\d+\.\d{{3}} \(layer {first}\), \d+\.\d{{3}} \(layer {first + 1}\), "
+                             rf"\d+\.\d{{3}} \(layer {first + 2}\) over {projected} triplets$")
+
+
+class ProjectionClip(unittest.TestCase):
+    PROJ = {"range": 2, "win_phi": 20}
+
+    def span(self, phi_pred, phi_low=0, shift=3, **proj):
+        coef = dict(self.PROJ, **proj)
+        return lst_core.projection_span(coef, {"phi_low": phi_low, "shift": shift}, phi_pred)
+
+    def test_window_narrower_than_the_range(self):
+        self.assertEqual(self.span(1600, win_phi=12, range=3), (200, 198, 201))
+
+    def test_edges_keep_their_bin(self):
+        # below phi_low the low bound is negative and must not wrap to 510
+        self.assertEqual(self.span(1010, phi_low=1000), (1, 0, 3))
+        self.assertEqual(self.span(4100), (512, 510, 511))
+
+    def test_out_of_reach_is_empty(self):
+        for pb, low, high in (self.span(900, phi_low=1000), self.span(70000),
+                              self.span(-70000)):
+            self.assertGreater(low, high, (pb, low, high))
+
+    def test_tracks_do_not_change(self):
+        stimulus = lst_cases.build_case({"kind": "curved", "seed": 5, "events": 12})
+        plain = lst_core.projection_span
+
+        def unclipped(coef, ing, phi_pred, bins=512):
+            pb = (phi_pred - ing["phi_low"]) >> ing["shift"]
+            return pb, max(pb - coef["range"], 0), min(pb + coef["range"], bins - 1)
+
+        for build in (lst_core.BUILD_DEFAULT, lst_core.BUILD_MINIMAL):
+            clipped = lst_model.run_model(stimulus, build)["results"]
+            lst_core.projection_span = unclipped
+            try:
+                whole = lst_model.run_model(stimulus, build)["results"]
+            finally:
+                lst_core.projection_span = plain
+            for a, b in zip(clipped, whole):
+                self.assertEqual([c["ids"] for e in (0, 1) for c in a.candidates[e]],
+                                 [c["ids"] for e in (0, 1) for c in b.candidates[e]])
+                self.assertEqual([lst_core.track_words(t) for t in a.tracks],
+                                 [lst_core.track_words(t) for t in b.tracks])
+            for engine in (0, 1):
+                fewer = [sum(r.engine_stats[engine]["proj_reads"]) for r in clipped]
+                more = [sum(r.engine_stats[engine]["proj_reads"]) for r in whole]
+                self.assertTrue(all(f <= m for f, m in zip(fewer, more)))
+                self.assertLess(sum(fewer), sum(more), build["name"])
 
 
 class Generator(unittest.TestCase):
