@@ -1057,6 +1057,91 @@ def case_way_cut(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+# TABLE VERSION OF THE CLIP
+
+def shift_tables(case):
+    """Engine A with one road that pairs the X and Y hits of the seed bin and
+    projection table 0 predicting phi = 8 phi0 on layer 4, whose binning
+    has 8 strips a bin. The new tables give layer 4 4 strips a bin over
+    half the strips, with the range widened to cover the same phi window."""
+    old = seed_window_tables(0)
+    eng = old["eng"][0]
+    eng["map"][0] = {"first_x": 0, "mask_x": 1, "first_y": 0, "mask_y": 1,
+                     "neg": 0, "pos": 1}
+    win = case["win_phi"]
+    eng["proj"][0].update({"c_phi0": 8 * 4096, "win_phi": win, "win_z": 2047,
+                           "range": -(-win // 8) + 1})
+    old["ing"][3] = {"phi_low": 0, "phi_high": 4095, "shift": 3}
+    new = copy.deepcopy(old)
+    new["ing"][3] = {"phi_low": 0, "phi_high": 2047, "shift": 2}
+    new["eng"][0]["proj"][0]["range"] = -(-win // 4) + 1
+    return old, new
+
+
+def case_commit_shift(case, rng):
+    """A commit that changes layer 4's shift from 3 to 2, bound to the event
+    behind a heavy one, whose header arrives while engine A still projects
+    the heavy event. Each light seed hit of the first event has one item,
+    and the heavy seed hit pairs `heavy` X and Y hits, so its items are
+    dealt to every way and each reads the `dense` layer 4 hits inside its
+    phi window, besides `outside` hits that only the range reaches. The
+    second event has light seed hits only, projected under the new binning.
+
+    The first event cannot start before it is filled, and a bank copy
+    returns at most one hit a cycle, so the heavy items' reads of the busier
+    layer 4 bank take at least their count over the layer's copies, counted
+    from the fill. The second event's header comes `next_after` cycles after
+    the fill, and facts_commit_shift fails the run unless that bound is more
+    than twice as long, so most heavy items are projected after ingest has
+    switched layer 4 to the new binning."""
+    old, new = shift_tables(case)
+    win = case["win_phi"]
+    light = case["light"]
+    heavy = case["heavy_bin"]
+    heavy_x, heavy_y = case["heavy"]
+
+    def z_values(count):
+        return [int(z) for z in rng.integers(-20, 21, count)]
+
+    def layer4(bins, dense):
+        """One hit per light seed bin near its prediction, and for a heavy
+        bin the dense hits inside the window and the outside hits just past
+        it, on both sides."""
+        hits = [(8 * b + int(rng.integers(-3, 4)), z) for b, z in zip(bins, z_values(len(bins)))]
+        if dense:
+            centre = 8 * heavy
+            inside = rng.integers(centre - win, centre + win + 1, case["dense"])
+            reach = 8 * old["eng"][0]["proj"][0]["range"]
+            low = np.arange(centre - reach, centre - win)
+            high = np.arange(centre + win + 1, centre + reach + 8)
+            outside = rng.choice(np.concatenate((low, high)), case["outside"], replace=False)
+            phis = [int(p) for p in np.concatenate((inside, outside))]
+            hits += list(zip(phis, z_values(len(phis))))
+        order = rng.permutation(len(hits))
+        return [hits[i] for i in order]
+
+    seeds = [(b, 0) for b in light]
+    first = [seeds + [(heavy, z) for z in z_values(heavy_x)],
+             seeds + [(heavy, z) for z in z_values(heavy_y)],
+             seeds + [(heavy, 0)], layer4(light, True), [], []]
+    start = case["first_at"]
+    words = layer_event(1, first, start)
+    fill = end_of(words)
+    second = [seeds, seeds, seeds, layer4(light, False), [], []]
+    words += layer_event(2, second, fill + case["next_after"])
+
+    ops = lst_gen.program_ops(old, None)
+    ops += table_diff_ops(old, new, case["write_at"])
+    if ops[-1]["cycle"] + 4 > start:
+        raise ValueError("the new tables are not written before the first event")
+    commit = start + case["commit_after"]
+    if not (start + lst_model.COMMIT_GUARD <= commit
+            and commit + lst_model.COMMIT_GUARD + 2 <= fill + case["next_after"]):
+        raise ValueError(f"the commit at cycle {commit} does not bind to the second event")
+    ops.append({"op": "W", "addr": lst_regs.COMMIT, "data": 1, "cycle": commit})
+    return stimulus(old, ops, words)
+
+
 # ITEM LIMIT
 
 def case_item_limit(case, rng):
@@ -1445,6 +1530,7 @@ KINDS = {
     "way_cut": case_way_cut,
     "item_limit": case_item_limit,
     "malformed": case_malformed,
+    "commit_shift": case_commit_shift,
 }
 
 
@@ -1579,7 +1665,59 @@ def facts_item_limit(case, model, build, trailers):
     return facts
 
 
+def facts_commit_shift(case, model, build, trailers):
+    """The first event is projected under layer 4's old binning while the
+    second event's header switches ingest to the new one. Every bank copy
+    returns at most one hit a cycle, so the heavy items' reads of the
+    busier bank take at least their count over the copies, counted from
+    the fill, before which the event cannot start. A clip with the new
+    binning would miss every heavy item's layer 4 hit."""
+    first, second = model["results"][:2]
+    layer = lst_core.ENGINE_LAYERS[0]["proj"][0]
+    copies = build["copies"][layer]
+    coef = first.tables["eng"][0]["proj"][0]
+    held, live = first.tables["ing"][layer], second.tables["ing"][layer]
+    heavy = len(case["light"])
+    items = [c for c in first.candidates[0] if c["seed"] == heavy]
+    bins = [hit[2] for hit in first.event.hits[layer]]
+    bank_reads = [0, 0]
+    missed = 0
+    for c in items:
+        phi_pred, _ = lst_core.predict(coef, c["par"])
+        pb, low, high = lst_core.projection_span(coef, held, phi_pred)
+        for bin_ in bins:
+            if low <= bin_ <= high:
+                bank_reads[bin_ & 1] += 1
+
+        # the range around the held pb, clipped with the live binning
+        _, live_low, live_high = lst_core.projection_span(coef, live, phi_pred)
+        low, high = max(pb - coef["range"], live_low), min(pb + coef["range"], live_high)
+        kept = c["ids"][layer]
+        missed += kept is not None and not low <= bins[kept] <= high
+    bound = max(bank_reads) // copies
+    gap = second.event.first_header - first.event.fill_cycle
+    facts = [
+        ((held["shift"], live["shift"]) == (3, 2) and second.version == first.version + 1,
+         f"event {first.event.tag}: layer 4 shift {held['shift']} under version "
+         f"{first.version}, event {second.event.tag}: shift {live['shift']} under version "
+         f"{second.version}"),
+        (len(items) >= 4 * build["ways"],
+         f"event {first.event.tag}: seed hit {heavy} has {len(items)} items for "
+         f"{ways_text(build)}"),
+        (bound > 2 * gap,
+         f"event {first.event.tag}: its heavy items read {bank_reads[0]} and {bank_reads[1]} "
+         f"hits of layer 4 in the even and odd banks, at least {bound} cycles on {copies} "
+         f"copies, and the header of event {second.event.tag} arrives {gap} cycles after "
+         f"the fill"),
+        (bool(items) and missed == len(items),
+         f"event {first.event.tag}: a clip with the binning of version {second.version} "
+         f"loses the layer 4 hit of {missed} of the {len(items)} heavy items"),
+    ]
+    return facts
+
+
 FACTS = {
+    "commit_shift": facts_commit_shift,
     "seed_duplicates": facts_seed_duplicates,
     "way_cut": facts_way_cut,
     "item_limit": facts_item_limit,

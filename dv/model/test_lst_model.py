@@ -1302,6 +1302,21 @@ class ProjectionClip(unittest.TestCase):
                 self.assertTrue(all(f <= m for f, m in zip(fewer, more)))
                 self.assertLess(sum(fewer), sum(more), build["name"])
 
+    def test_commit_shift_shows_what_it_claims(self):
+        with open(os.path.join(CASES, "commit_shift.json")) as f:
+            case = json.load(f)
+        model = lst_model.run_model(lst_cases.build_case(case), lst_core.BUILD_MINIMAL)
+        facts = lst_cases.case_facts(case, model, lst_core.BUILD_MINIMAL)
+        self.assertEqual(len(facts), 4)
+        for holds, text in facts:
+            self.assertTrue(holds, text)
+
+        # the claim fails when the next header waits for the projection
+        late = dict(case, next_after=500)
+        model = lst_model.run_model(lst_cases.build_case(late), lst_core.BUILD_MINIMAL)
+        facts = lst_cases.case_facts(late, model, lst_core.BUILD_MINIMAL)
+        self.assertEqual([holds for holds, _ in facts], [True, True, False, True])
+
 
 class Generator(unittest.TestCase):
     def test_period_spread(self):
