@@ -448,7 +448,8 @@ only, is named too.
        4's shift from 3 to 2 binds to the event behind a heavy one, whose
        header arrives 40 cycles after the heavy event is filled, while its
        layer 4 reads need at least 448 cycles, against the model).
-     - Open. The run passes on the way before this change.
+     - Open, not yet run on the decoupled way. Run alone on the way
+       before this change, it passes.
    * - R26. With ``phi_low`` 1000, shift 3, ``phi_pred`` 1010, ``win_phi``
        20 and range 2, a 9-bit unsigned low bound (990 - 1000) wraps to
        bin 510. The span 510 to 3 is empty, and the hit at strip 1004 (bin
