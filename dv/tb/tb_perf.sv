@@ -7,11 +7,127 @@ package tb_perf_pkg;
   event report;
   longint unsigned lanes_last_at[2];
 
+  localparam int unsigned EVENTS = 4096;  // events kept per engine for the split
+  localparam int unsigned MAX_WAYS = 8;
+  localparam int unsigned MAX_COPIES = 4;
+  localparam int unsigned SLOWEST = 3;  // events of each engine whose split is printed
+
+  // PROJECTION SPLIT
+  // Each cycle of an engine's projection window, from the cycle after its
+  // first item enters a way to its release, falls for each layer search of
+  // each way in exactly one class. The reader probe counts the cycles in
+  // which the search is ready for a response, the way probe all others, and
+  // the engine probe fails the run where a search's count is off its window.
+  //   hit      the search takes a response from its store reader
+  //   lookup   it waits for a response, and its reader has no request
+  //            dispatched and one ready that no lookup port granted
+  //   bank     it waits for a response whose chain is in progress at its
+  //            bank and was not granted this cycle
+  //   flight   it waits on fixed latency: a request being issued or
+  //            dispatched, a granted lookup or bank read not yet back, or
+  //            its own compare stages finishing with nothing queued behind
+  //   sibling  its item cannot move on because of another layer: the join
+  //            lacks another layer's result while this layer's result queue
+  //            or the item queue to the join is full, or the way's next item
+  //            is held by another layer's full job queue
+  //   join     a result or candidate held by the output: one of those two
+  //            queues is full and the join lacks no other layer's result
+  //            (it takes one item a cycle, or its candidate waits)
+  //   empty    an item with no occupied bin in its span passes the search
+  //   no item  nothing for this layer in its queues or compare stages, and
+  //            no item held in front of them
+  typedef enum int unsigned {
+    SPLIT_HIT,
+    SPLIT_LOOKUP,
+    SPLIT_BANK,
+    SPLIT_FLIGHT,
+    SPLIT_SIBLING,
+    SPLIT_JOIN,
+    SPLIT_EMPTY,
+    SPLIT_IDLE
+  } split_t;
+
+  localparam int unsigned CLASSES = 8;
+
+  function automatic string class_name(input int unsigned kind);
+    case (kind)
+      SPLIT_HIT:     return "hit";
+      SPLIT_LOOKUP:  return "lookup";
+      SPLIT_BANK:    return "bank";
+      SPLIT_FLIGHT:  return "flight";
+      SPLIT_SIBLING: return "sibling";
+      SPLIT_JOIN:    return "join";
+      SPLIT_EMPTY:   return "empty";
+      default:       return "no item";
+    endcase
+  endfunction
+
+  // Written with nonblocking assignments by the engine probe, so that every
+  // probe reads the same window in the same cycle
+  bit projecting[2];
+  int unsigned proj_event[2];  // number of the engine's event being projected
+
+  int unsigned split[2][EVENTS][MAX_WAYS][3][CLASSES];
+  int unsigned copy_busy[2][EVENTS][3][MAX_COPIES][2];  // by projecting engine, layer, copy, bank
+  int unsigned layer_copies[6];
+
+  function automatic void count_split(input bit engine, input int unsigned way,
+                                      input int unsigned layer, input split_t kind);
+    if (!projecting[engine] || proj_event[engine] >= EVENTS || way >= MAX_WAYS) return;
+    split[engine][proj_event[engine]][way][layer][kind]++;
+  endfunction
+
+  // The split is printed on builds with more than one way, or with +perf_split=1
+  function automatic bit split_printed(input int unsigned ways);
+    return tb_top_pkg::arg_int("perf_split", ways > 1 ? 1 : 0) != 0;
+  endfunction
+
+  function automatic string split_line(input int unsigned counts[CLASSES]);
+    string line;
+    longint unsigned total;
+    line  = "";
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      line = {line, $sformatf("%s%s %0d", c == 0 ? "" : ", ", class_name(c), counts[c])};
+      total += 64'(counts[c]);
+    end
+    return {line, $sformatf(" of %0d", total)};
+  endfunction
+
+  // Banks of the hits that one store response carries, each by its own bin.
+  // A two-hit response has one hit per set valid bit, where a lane's
+  // response keeps its single hit at index 0 whatever its bank, and a
+  // one-hit response has exactly one. The width tells the two apart.
+  localparam int unsigned RSP_MAX_W = 128;
+
+  function automatic logic [1:0] response_banks(input logic [RSP_MAX_W-1:0] word,
+                                                input int unsigned width);
+    logic [1:0] banks;
+    banks = '0;
+    if (width == $bits(lst_pkg::lst_rdpair_t)) begin
+      lst_pkg::lst_rdpair_t pair;
+      pair = lst_pkg::lst_rdpair_t'(word[$bits(lst_pkg::lst_rdpair_t)-1:0]);
+      for (int p = 0; p < 2; p++) begin
+        if (pair.valid[p]) banks[pair.hit[p].bin[0]] = 1'b1;
+      end
+    end else begin
+      lst_pkg::lst_rdrsp_t single;
+      single = lst_pkg::lst_rdrsp_t'(word[$bits(lst_pkg::lst_rdrsp_t)-1:0]);
+      banks[single.hit.bin[0]] = 1'b1;
+    end
+    return banks;
+  endfunction
+
   // Index of a generate scope in an instance path, as in g_layer[j]
   function automatic int unsigned path_index(input string path, input string scope);
     for (int i = 0; i + scope.len() < path.len(); i++) begin
-      if (path.substr(i, i + scope.len() - 1) == scope)
-        return int'(path.getc(i + scope.len())) - int'("0");
+      if (path.substr(i, i + scope.len() - 1) == scope) begin
+        int unsigned value = 0;
+        for (int d = i + scope.len(); d < path.len() && path.getc(d) != "]"; d++) begin
+          value = value * 10 + int'(path.getc(d)) - int'("0");
+        end
+        return value;
+      end
     end
     return 0;
   endfunction
@@ -19,7 +135,11 @@ endpackage
 
 // SEQUENCER
 // Fill to start per event, start to release per engine, and each event's
-// window from its fill to the first header of the event two after it
+// window from its fill to the first header of the event two after it. Each
+// cycle from an event's fill to its start is put down to the first start
+// condition that is not met: engine A still on the previous event, then
+// engine B, then no free dedup buffer, then anything else (the start
+// decision itself and the sequencer's registered close).
 module tb_perf_evseq
   import lst_pkg::*;
 (
@@ -31,7 +151,9 @@ module tb_perf_evseq
     input lst_ing_evt_t [LAYERS-1:0] evt,
     input logic                      ev_start,
     input lst_evctx_t                ev_ctx,
-    input logic         [       1:0] ev_done
+    input logic         [       1:0] ev_done,
+    input logic         [       1:0] engine_left,
+    input logic                      dedup_free
 );
 
   localparam int unsigned EVENTS = 8192;  // events kept for the window figures
@@ -46,13 +168,25 @@ module tb_perf_evseq
     longint unsigned started_at;
     longint unsigned due_at;
     longint unsigned released_at[2];
+    int              previous;        // event started before this one, -1 for none
+    int unsigned     held[4];         // wait cycles by holder, as hold_name gives them
   } event_t;
+
+  function automatic string hold_name(input int unsigned holder);
+    case (holder)
+      0:       return "engine A on the previous event";
+      1:       return "engine B alone on the previous event";
+      2:       return "no free dedup buffer";
+      default: return "other";
+    endcase
+  endfunction
 
   event_t events[EVENTS];
   int unsigned event_count;
   int event_of_tag[256];  // latest event opened under a tag, -1 for none
   int running_event;
   int unsigned closes[256];
+  int unsigned oldest_waiting;  // no event before it is filled and not started
   longint unsigned cycle;
   logic [1:0] running;
 
@@ -119,6 +253,7 @@ module tb_perf_evseq
       end
 
       if (ev_start && event_of_tag[ev_ctx.tag] >= 0) begin
+        events[event_of_tag[ev_ctx.tag]].previous = running_event;
         running_event = event_of_tag[ev_ctx.tag];
         if (events[running_event].filled) begin
           wait_sum += cycle - events[running_event].filled_at;
@@ -131,6 +266,24 @@ module tb_perf_evseq
         events[running_event].started = 1'b1;
         events[running_event].started_at = cycle;
         running = 2'b11;
+      end
+
+      // Holders of the filled events that wait
+      while (oldest_waiting < event_count && (events[oldest_waiting].started
+             || events[oldest_waiting].due)) begin
+        oldest_waiting++;
+      end
+      for (int unsigned i = oldest_waiting; i < event_count; i++) begin
+        if (!events[i].filled || events[i].started) continue;
+        if (engine_left[0]) begin
+          events[i].held[0]++;
+        end else if (engine_left[1]) begin
+          events[i].held[1]++;
+        end else if (!dedup_free) begin
+          events[i].held[2]++;
+        end else begin
+          events[i].held[3]++;
+        end
       end
     end
     cycle++;
@@ -175,8 +328,59 @@ module tb_perf_evseq
     if (wait_events != 0) begin
       $display("PERF fill to start: mean %0.1f, max %0d cycles over %0d events",
                real'(wait_sum) / wait_events, wait_max, wait_events);
+      report_waits();
     end
   end
+
+  function automatic longint unsigned wait_of(input int index);
+    if (!events[index].filled || !events[index].started) return 0;
+    return events[index].started_at - events[index].filled_at;
+  endfunction
+
+  // Longest waits from fill to start, with what held each
+  function automatic void report_waits();
+    int picked[$];
+    for (int n = 0; n < int'(tb_perf_pkg::SLOWEST); n++) begin
+      int best;
+      best = -1;
+      for (int i = 0; i < int'(event_count); i++) begin
+        bit seen;
+        seen = 1'b0;
+        foreach (picked[p]) if (picked[p] == i) seen = 1'b1;
+        if (seen || wait_of(i) <= 2) continue;
+        if (best < 0 || wait_of(i) > wait_of(best)) best = i;
+      end
+      if (best < 0) break;
+      picked.push_back(best);
+    end
+
+    foreach (picked[n]) begin
+      event_t record;
+      string  holders;
+      string  previous;
+      record  = events[picked[n]];
+      holders = "";
+      for (int h = 0; h < 4; h++) begin
+        if (record.held[h] == 0) continue;
+        if (holders != "") holders = {holders, ", "};
+        holders = {holders, $sformatf("%0d %s", record.held[h], hold_name(h))};
+      end
+      previous = "no previous event";
+      if (record.previous >= 0) begin
+        event_t earlier;
+        earlier = events[record.previous];
+        previous = $sformatf(
+            "previous event tag %0d started %0d cycles before this fill, released by A %0d and by B %0d cycles after it",
+            earlier.tag,
+            longint'(record.filled_at) - longint'(earlier.started_at),
+            earlier.released[0] ? longint'(earlier.released_at[0]) - longint'(record.filled_at) : -1,
+            earlier.released[1] ? longint'(earlier.released_at[1]) - longint'(record.filled_at) : -1
+        );
+      end
+      $display("PERF fill to start: wait %0d (tag %0d) %0d cycles: %s; %s", n + 1, record.tag,
+               wait_of(picked[n]), holders, previous);
+    end
+  endfunction
 
 endmodule
 
@@ -184,21 +388,48 @@ endmodule
 // Loop rate from the end markers, as the counters report it, and where the
 // slowest event spent its time: the loop from start to its last seed hit
 // taken, the lanes from there to their last triplet, and projection and
-// drain from there to the release
+// drain from there to the release. The engine's projection window, which
+// the way, reader and store probes count in, is kept here.
 module tb_perf_engine
   import lst_pkg::*;
 #(
-    parameter bit ENGINE = 1'b0
+    parameter bit          ENGINE = 1'b0,
+    parameter int unsigned WAYS   = 1
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      ev_start,
-    input logic      ev_done,
-    input logic      loop_timed,
-    input logic      out_valid,
-    input logic      out_ready,
-    input lst_item_t out
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  ev_start,
+    input lst_evctx_t            ev_ctx,
+    input logic                  ev_done,
+    input logic                  flush,
+    input logic                  loop_timed,
+    input logic                  out_valid,
+    input logic                  out_ready,
+    input lst_item_t             out,
+    input logic       [WAYS-1:0] proj_valid,
+    input logic       [WAYS-1:0] proj_ready,
+    input logic                  cand_valid,
+    input logic                  cand_ready,
+    input logic       [WAYS-1:0] drop_valid
 );
+
+  localparam int unsigned EVENTS = tb_perf_pkg::EVENTS;
+
+  typedef struct {
+    tag_t            tag;
+    bit              released;
+    bit              projected;
+    bit              cut;
+    longint unsigned started_at;
+    longint unsigned released_at;
+    longint unsigned item_at;      // first item into a way
+    longint unsigned cut_at;
+    longint unsigned loop;
+    longint unsigned lanes;
+    longint unsigned drain;
+    int unsigned     dealt;        // items into the ways
+    int unsigned     left;         // items out of projection, candidates and drops
+  } event_t;
 
   longint unsigned seeds;
   longint unsigned loop_cycles;
@@ -213,6 +444,12 @@ module tb_perf_engine
   longint unsigned slowest_lanes;
   longint unsigned slowest_drain;
 
+  event_t events[EVENTS];
+  int unsigned event_count;
+  int current;  // record of the running event, -1 for none kept
+
+  initial current = -1;
+
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready && (out.kind == ITEM_END)) begin
       seeds += 64'(out.mark.seeds[ENGINE]);
@@ -224,27 +461,59 @@ module tb_perf_engine
     if (!rst_n) begin
       running = 1'b0;
       loop_timed_q = 1'b0;
+      current = -1;
+      tb_perf_pkg::projecting[ENGINE] <= 1'b0;
     end else begin
       if (loop_timed && !loop_timed_q && running) loop_end_at = cycle;
       loop_timed_q = loop_timed;
 
+      if (running && current >= 0) begin
+        if (flush && !events[current].cut) begin
+          events[current].cut    = 1'b1;
+          events[current].cut_at = cycle;
+        end
+        events[current].dealt += $countones(proj_valid & proj_ready);
+        events[current].left += $countones(drop_valid) + 32'(cand_valid && cand_ready);
+        if (!events[current].projected && ((proj_valid & proj_ready) != '0)) begin
+          events[current].projected = 1'b1;
+          events[current].item_at   = cycle;
+          tb_perf_pkg::projecting[ENGINE] <= 1'b1;
+        end
+      end
+
       if (ev_done && running) begin
         longint unsigned lanes_end;
-        running = 1'b0;
+        running   = 1'b0;
+        lanes_end = tb_perf_pkg::lanes_last_at[ENGINE];
+        if (lanes_end < loop_end_at) lanes_end = loop_end_at;
         if (cycle - started_at > slowest) begin
-          lanes_end = tb_perf_pkg::lanes_last_at[ENGINE];
-          if (lanes_end < loop_end_at) lanes_end = loop_end_at;
           slowest       = cycle - started_at;
           slowest_loop  = loop_end_at - started_at;
           slowest_lanes = lanes_end - loop_end_at;
           slowest_drain = cycle - lanes_end;
         end
+        if (current >= 0) begin
+          events[current].released = 1'b1;
+          events[current].released_at = cycle;
+          events[current].loop = loop_end_at - started_at;
+          events[current].lanes = lanes_end - loop_end_at;
+          events[current].drain = cycle - lanes_end;
+        end
+        tb_perf_pkg::projecting[ENGINE] <= 1'b0;
       end
 
       if (ev_start) begin
         running = 1'b1;
         started_at = cycle;
         loop_end_at = cycle;
+        current = -1;
+        if (event_count < EVENTS) begin
+          current = int'(event_count);
+          events[current].tag = ev_ctx.tag;
+          events[current].started_at = cycle;
+          tb_perf_pkg::proj_event[ENGINE] <= event_count;
+        end
+        event_count++;
       end
     end
     cycle++;
@@ -260,7 +529,139 @@ module tb_perf_engine
           "PERF engine %s: slowest event %0d cycles: loop %0d, lanes after the loop %0d, projection and drain %0d",
           ENGINE ? "B" : "A", slowest, slowest_loop, slowest_lanes, slowest_drain);
     end
+    check_split();
+    if (tb_perf_pkg::split_printed(WAYS)) report_split();
   end
+
+  function automatic longint unsigned duration(input int index);
+    return events[index].released ? events[index].released_at - events[index].started_at : 0;
+  endfunction
+
+  function automatic longint unsigned window(input int index);
+    return events[index].released_at - events[index].item_at;
+  endfunction
+
+  // Every way and layer must have one class for each cycle of the window
+  function automatic void check_split();
+    int unsigned bad;
+    bad = 0;
+    for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
+      if (!events[i].released || !events[i].projected) continue;
+      for (int w = 0; w < int'(WAYS) && w < int'(tb_perf_pkg::MAX_WAYS); w++) begin
+        for (int k = 0; k < 3; k++) begin
+          longint unsigned total;
+          total = 0;
+          for (int c = 0; c < int'(tb_perf_pkg::CLASSES); c++) begin
+            total += 64'(tb_perf_pkg::split[ENGINE][i][w][k][c]);
+          end
+          if (total != window(i)) begin
+            if (bad == 0) begin
+              $display(
+                  "ERROR engine %s event tag %0d way %0d layer %0d: %0d classified cycles in a projection window of %0d",
+                  ENGINE ? "B" : "A", events[i].tag, w, k, total, window(i));
+            end
+            bad++;
+          end
+        end
+      end
+    end
+    if (bad != 0) begin
+      $error("projection split: %0d way layers with a cycle count off their window", bad);
+    end
+  endfunction
+
+  // Slowest events of the engine, start to release, the earlier one first on a tie
+  function automatic void report_split();
+    int picked[$];
+    string name;
+    int unsigned first_layer;
+
+    name = ENGINE ? "B" : "A";
+    first_layer = ENGINE ? 1 : 4;
+    for (int n = 0; n < int'(tb_perf_pkg::SLOWEST); n++) begin
+      int best;
+      best = -1;
+      for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
+        bit seen;
+        seen = 1'b0;
+        foreach (picked[p]) if (picked[p] == i) seen = 1'b1;
+        if (seen || !events[i].released || !events[i].projected) continue;
+        if (best < 0 || duration(i) > duration(best)) best = i;
+      end
+      if (best < 0) break;
+      picked.push_back(best);
+    end
+
+    foreach (picked[n]) begin
+      int i;
+      int unsigned all[tb_perf_pkg::CLASSES];
+      string cut;
+      string prefix;
+      string line;
+
+      i = picked[n];
+      prefix = $sformatf("engine %s slowest %0d (tag %0d)", name, n + 1, events[i].tag);
+      cut = events[i].cut ? $sformatf(", cut %0d cycles after the start",
+                                      events[i].cut_at - events[i].started_at) : "";
+      cut = {
+        cut,
+        $sformatf(
+            ", %0d items dealt to the ways and %0d out of projection",
+            events[i].dealt,
+            events[i].left
+        )
+      };
+      $display(
+          "PERF %s: start to release %0d cycles (loop %0d, lanes after the loop %0d, projection and drain %0d), projection window %0d cycles from %0d after the start%s",
+          prefix, duration(i), events[i].loop, events[i].lanes, events[i].drain, window(i),
+          events[i].item_at - events[i].started_at + 1, cut);
+
+      // Whole engine, then per way, per layer, and both
+      foreach (all[c]) all[c] = 0;
+      for (int w = 0; w < int'(WAYS); w++) begin
+        for (int k = 0; k < 3; k++) begin
+          foreach (all[c]) all[c] += tb_perf_pkg::split[ENGINE][i][w][k][c];
+        end
+      end
+      $display("PERF %s: search cycles of %0d ways and 3 layers: %s", prefix, WAYS,
+               tb_perf_pkg::split_line(all));
+      for (int w = 0; w < int'(WAYS); w++) begin
+        int unsigned counts[tb_perf_pkg::CLASSES];
+        foreach (counts[c]) counts[c] = 0;
+        for (int k = 0; k < 3; k++) begin
+          foreach (counts[c]) counts[c] += tb_perf_pkg::split[ENGINE][i][w][k][c];
+        end
+        $display("SPLIT %s way %0d: %s", prefix, w, tb_perf_pkg::split_line(counts));
+      end
+      for (int k = 0; k < 3; k++) begin
+        int unsigned counts[tb_perf_pkg::CLASSES];
+        foreach (counts[c]) counts[c] = 0;
+        for (int w = 0; w < int'(WAYS); w++) begin
+          foreach (counts[c]) counts[c] += tb_perf_pkg::split[ENGINE][i][w][k][c];
+        end
+        line = tb_perf_pkg::split_line(counts);
+        $display("SPLIT %s layer %0d: %s", prefix, first_layer + k, line);
+      end
+      for (int w = 0; w < int'(WAYS); w++) begin
+        for (int k = 0; k < 3; k++) begin
+          $display("SPLIT %s way %0d layer %0d: %s", prefix, w, first_layer + k,
+                   tb_perf_pkg::split_line(tb_perf_pkg::split[ENGINE][i][w][k]));
+        end
+      end
+
+      // Bank copies of the projected layers over the same window
+      for (int k = 0; k < 3; k++) begin
+        int unsigned layer;
+        layer = ENGINE ? k : k + 3;
+        for (int c = 0; c < int'(tb_perf_pkg::layer_copies[layer]); c++) begin
+          $display(
+              "SPLIT %s layer %0d copy %0d: busy %0.3f (even bins), %0.3f (odd bins) of the projection window",
+              prefix, layer + 1, c, real'(tb_perf_pkg::copy_busy[ENGINE][i][k][c][0]) / window(i),
+              real'(tb_perf_pkg::copy_busy[ENGINE][i][k][c][1]) / window(i));
+        end
+      end
+    end
+  endfunction
 
 endmodule
 
@@ -296,15 +697,17 @@ module tb_perf_project
   import lst_pkg::*;
 #(
     parameter bit          ENGINE = 1'b0,
-    parameter int unsigned WAYS   = 1
+    parameter int unsigned WAYS   = 1,
+    parameter int unsigned RSP_W  = $bits(lst_rdrsp_t)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic      [WAYS-1:0]      in_valid,
-    input logic      [WAYS-1:0]      in_ready,
-    input lst_trip_t [WAYS-1:0]      in,
-    input logic      [WAYS-1:0][2:0] rd_rsp_valid,
-    input logic      [WAYS-1:0][2:0] rd_rsp_ready
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic      [WAYS-1:0]                 in_valid,
+    input logic      [WAYS-1:0]                 in_ready,
+    input lst_trip_t [WAYS-1:0]                 in,
+    input logic      [WAYS-1:0][2:0]            rd_rsp_valid,
+    input logic      [WAYS-1:0][2:0]            rd_rsp_ready,
+    input logic      [WAYS-1:0][2:0][RSP_W-1:0] rd_rsp
 );
 
   localparam int unsigned FIRST_LAYER = ENGINE ? 1 : 4;
@@ -317,7 +720,10 @@ module tb_perf_project
       for (int w = 0; w < WAYS; w++) begin
         if (in_valid[w] && in_ready[w] && !in[w].none) triplets[w]++;
         for (int k = 0; k < 3; k++) begin
-          if (rd_rsp_valid[w][k] && rd_rsp_ready[w][k]) reads[k]++;
+          if (rd_rsp_valid[w][k] && rd_rsp_ready[w][k]) begin
+            reads[k] += 64'($countones(tb_perf_pkg::response_banks(
+                                       tb_perf_pkg::RSP_MAX_W'(rd_rsp[w][k]), RSP_W)));
+          end
         end
       end
     end
@@ -345,6 +751,118 @@ module tb_perf_project
 
 endmodule
 
+// PROJECTION WAY
+// Classes of the cycles in which a layer search is not ready for a response.
+// Each input is one bit per layer search, projection layers ascending, and
+// the bind at the end of the file is the only place that reads the way.
+module tb_perf_way
+  import lst_pkg::*;
+#(
+    parameter bit ENGINE = 1'b0
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rsp_ready,       // ready for a response, the reader probe counts it
+    input logic [2:0] empty_pass,      // an item with no bin to read passes the search
+    input logic [2:0] result_room,     // the result queue takes a result
+    input logic [2:0] responses,       // reads outstanding or queued for their responses
+    input logic [2:0] compare_first,   // a hit or item end in the first compare stage
+    input logic [2:0] compare_second,  // the same in the second
+    input logic [2:0] result_missing,  // the join's next item lacks this layer's result
+    input logic       output_held,     // the join's candidate waits on the output
+    input logic [2:0] queued,          // work in the job queue
+    input logic       item_held,       // the way's next item waits at the job queues
+    input logic [2:0] job_full,        // job queue full
+    input logic       join_full        // the item queue to the join is full
+);
+
+  int unsigned way;
+
+  initial way = tb_perf_pkg::path_index($sformatf("%m"), "g_way[");
+
+  // An item or result held by the join belongs to a sibling where another
+  // layer's result is missing, to this layer's own latency where only its
+  // own is, and to the join or output otherwise
+  function automatic tb_perf_pkg::split_t at_join(input int k);
+    for (int j = 0; j < 3; j++) begin
+      if (j != k && result_missing[j]) return tb_perf_pkg::SPLIT_SIBLING;
+    end
+    if (result_missing[k] && !output_held) return tb_perf_pkg::SPLIT_FLIGHT;
+    return tb_perf_pkg::SPLIT_JOIN;
+  endfunction
+
+  // Work that the full result queue holds: reads, or the compare stages
+  function automatic bit result_held(input int k);
+    return !result_room[k] && (responses[k] || compare_first[k] || compare_second[k]);
+  endfunction
+
+  function automatic tb_perf_pkg::split_t classify(input int k);
+    if (empty_pass[k]) return tb_perf_pkg::SPLIT_EMPTY;
+    if (result_held(k)) return at_join(k);
+    if (queued[k]) return tb_perf_pkg::SPLIT_FLIGHT;
+    if (item_held) begin
+      for (int j = 0; j < 3; j++) begin
+        if (j != k && job_full[j]) return tb_perf_pkg::SPLIT_SIBLING;
+      end
+      if (join_full) return at_join(k);
+    end
+    if (compare_first[k] || compare_second[k]) return tb_perf_pkg::SPLIT_FLIGHT;
+    return tb_perf_pkg::SPLIT_IDLE;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < 3; k++) begin
+        if (!rsp_ready[k]) tb_perf_pkg::count_split(ENGINE, way, k, classify(k));
+      end
+    end
+  end
+
+endmodule
+
+// STORE READER
+// Classes of the cycles in which a projection reader's consumer is ready for
+// a response. Reader r of layer j is projection way r - LANE_READERS of the
+// other engine, with LANE_READERS as in lst_top.
+module tb_perf_reader
+  import lst_pkg::*;
+#(
+    parameter int unsigned LANES = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rsp_valid,
+    input logic rsp_ready,
+    input logic dispatched,   // the request at the head of the responses has its lookup
+    input logic bank_waits,   // its chain on the bank being drained asks and has no grant
+    input logic lookup_waits  // a request is ready and has no lookup grant
+);
+
+  int unsigned layer;
+  int unsigned reader;
+  int unsigned lane_readers;
+  bit engine;
+
+  initial begin
+    layer = tb_perf_pkg::path_index($sformatf("%m"), "g_layer[");
+    reader = tb_perf_pkg::path_index($sformatf("%m"), "g_reader[");
+    lane_readers = (layer % 3 == 2) ? 0 : LANES;
+    engine = (layer < 3);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reader >= lane_readers && rsp_ready) begin
+      tb_perf_pkg::split_t kind;
+      if (rsp_valid) kind = tb_perf_pkg::SPLIT_HIT;
+      else if (dispatched) kind = bank_waits ? tb_perf_pkg::SPLIT_BANK : tb_perf_pkg::SPLIT_FLIGHT;
+      else if (lookup_waits) kind = tb_perf_pkg::SPLIT_LOOKUP;
+      else kind = tb_perf_pkg::SPLIT_FLIGHT;
+      tb_perf_pkg::count_split(engine, reader - lane_readers, layer % 3, kind);
+    end
+  end
+
+endmodule
+
 // STORE
 // A bank copy returns at most one hit per cycle, so its hits over the
 // processing cycles give its busy fraction. Reader r reads copy
@@ -354,14 +872,15 @@ module tb_perf_store
 #(
     parameter int unsigned READERS      = 1,
     parameter int unsigned COPIES       = 1,
-    parameter int unsigned LANE_READERS = 0
+    parameter int unsigned LANE_READERS = 0,
+    parameter int unsigned RSP_W        = $bits(lst_rdrsp_t)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     proc_valid,
-    input logic       [READERS-1:0] rd_rsp_valid,
-    input logic       [READERS-1:0] rd_rsp_ready,
-    input lst_rdrsp_t [READERS-1:0] rd_rsp
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          proc_valid,
+    input logic [READERS-1:0]            rd_rsp_valid,
+    input logic [READERS-1:0]            rd_rsp_ready,
+    input logic [READERS-1:0][RSP_W-1:0] rd_rsp
 );
 
   localparam int unsigned WINDOW = 8;  // cycles in which readers count as meeting on a bank
@@ -373,9 +892,39 @@ module tb_perf_store
   longint unsigned served_at[2][READERS];  // cycle of the last hit, 0 for never
   int unsigned met_max[2];  // most readers served by one bank within WINDOW cycles
   int unsigned layer;
+  bit projector;  // the engine that projects into this layer
+  longint unsigned proj_cycles;
+  longint unsigned proj_copy_hits[COPIES][2];
 
   // g_layer[j] holds layer j+1
-  initial layer = tb_perf_pkg::path_index($sformatf("%m"), "g_layer[") + 1;
+  initial begin
+    layer = tb_perf_pkg::path_index($sformatf("%m"), "g_layer[") + 1;
+    projector = (layer <= 3);
+    tb_perf_pkg::layer_copies[layer-1] = COPIES;
+  end
+
+  // Hits of every reader of a copy during the projecting engine's window
+  always @(posedge clk) begin
+    if (rst_n && tb_perf_pkg::projecting[projector]) begin
+      proj_cycles++;
+      for (int r = 0; r < READERS; r++) begin
+        if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
+          int unsigned copy;
+          logic [1:0] banks;
+          copy  = reader_copy(COPIES, LANE_READERS, r);
+          banks = tb_perf_pkg::response_banks(tb_perf_pkg::RSP_MAX_W'(rd_rsp[r]), RSP_W);
+          for (int b = 0; b < 2; b++) begin
+            if (!banks[b]) continue;
+            proj_copy_hits[copy][b]++;
+            if (tb_perf_pkg::proj_event[projector] < tb_perf_pkg::EVENTS
+                && copy < tb_perf_pkg::MAX_COPIES) begin
+              tb_perf_pkg::copy_busy[projector][tb_perf_pkg::proj_event[projector]][(layer-1)%3][copy][b]++;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     int unsigned met;
@@ -384,9 +933,14 @@ module tb_perf_store
       if (proc_valid) proc_cycles++;
       for (int r = 0; r < READERS; r++) begin
         if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
-          bank_hits[rd_rsp[r].hit.bin[0]]++;
-          copy_hits[reader_copy(COPIES, LANE_READERS, r)][rd_rsp[r].hit.bin[0]]++;
-          served_at[rd_rsp[r].hit.bin[0]][r] = cycle;
+          logic [1:0] banks;
+          banks = tb_perf_pkg::response_banks(tb_perf_pkg::RSP_MAX_W'(rd_rsp[r]), RSP_W);
+          for (int b = 0; b < 2; b++) begin
+            if (!banks[b]) continue;
+            bank_hits[b]++;
+            copy_hits[reader_copy(COPIES, LANE_READERS, r)][b]++;
+            served_at[b][r] = cycle;
+          end
         end
       end
 
@@ -409,6 +963,12 @@ module tb_perf_store
       for (int c = 0; c < COPIES; c++) begin
         $display("PERF store layer %0d copy %0d: busy %0.3f (even bins), %0.3f (odd bins)", layer,
                  c, real'(copy_hits[c][0]) / proc_cycles, real'(copy_hits[c][1]) / proc_cycles);
+        if (proj_cycles != 0) begin
+          $display(
+              "PERF store layer %0d copy %0d: busy %0.3f (even bins), %0.3f (odd bins) of %0d cycles of engine %s projection",
+              layer, c, real'(proj_copy_hits[c][0]) / proj_cycles,
+              real'(proj_copy_hits[c][1]) / proj_cycles, proj_cycles, projector ? "B" : "A");
+        end
       end
       if (READERS > 1) begin
         $display(
@@ -421,28 +981,38 @@ module tb_perf_store
 endmodule
 
 bind lst_evseq tb_perf_evseq u_perf (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .hdr_valid(hdr_valid),
-    .hdr_tag  (hdr_tag),
-    .evt_valid(evt_valid),
-    .evt      (evt),
-    .ev_start (ev_start),
-    .ev_ctx   (ev_ctx),
-    .ev_done  (ev_done)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .hdr_valid  (hdr_valid),
+    .hdr_tag    (hdr_tag),
+    .evt_valid  (evt_valid),
+    .evt        (evt),
+    .ev_start   (ev_start),
+    .ev_ctx     (ev_ctx),
+    .ev_done    (ev_done),
+    .engine_left(engine_left),
+    .dedup_free (dedup_free)
 );
 
 bind lst_engine tb_perf_engine #(
-    .ENGINE(ENGINE)
+    .ENGINE(ENGINE),
+    .WAYS  (WAYS)
 ) u_perf (
     .clk       (clk),
     .rst_n     (rst_n),
     .ev_start  (ev_start),
+    .ev_ctx    (ev_ctx),
     .ev_done   (ev_done),
+    .flush     (flush),
     .loop_timed(loop_timed),
     .out_valid (out_valid),
     .out_ready (out_ready),
-    .out       (out)
+    .out       (out),
+    .proj_valid(trip_valid),
+    .proj_ready(trip_ready),
+    .cand_valid(project_out_valid),
+    .cand_ready(project_out_ready),
+    .drop_valid(drop_valid)
 );
 
 bind lst_expand_par tb_perf_expand_par #(
@@ -456,7 +1026,8 @@ bind lst_expand_par tb_perf_expand_par #(
 
 bind lst_project tb_perf_project #(
     .ENGINE(ENGINE),
-    .WAYS  (CFG.proj_ways)
+    .WAYS  (CFG.proj_ways),
+    .RSP_W ($bits(rsp_t))
 ) u_perf (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -464,13 +1035,15 @@ bind lst_project tb_perf_project #(
     .in_ready    (in_ready),
     .in          (in),
     .rd_rsp_valid(rd_rsp_valid),
-    .rd_rsp_ready(rd_rsp_ready)
+    .rd_rsp_ready(rd_rsp_ready),
+    .rd_rsp      (rd_rsp)
 );
 
 bind lst_store tb_perf_store #(
     .READERS     (READERS),
     .COPIES      (COPIES),
-    .LANE_READERS(LANE_READERS)
+    .LANE_READERS(LANE_READERS),
+    .RSP_W       ($bits(rsp_t))
 ) u_perf (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -478,4 +1051,45 @@ bind lst_store tb_perf_store #(
     .rd_rsp_valid(rd_rsp_valid),
     .rd_rsp_ready(rd_rsp_ready),
     .rd_rsp      (rd_rsp)
+);
+
+// Projection split. These two binds are the probe's only reads of the way
+// and the store reader, one group per class.
+bind lst_project_way tb_perf_way #(
+    .ENGINE(ENGINE)
+) u_perf (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    // hit, lookup, bank and the reader's flight, classed by the reader probe
+    .rsp_ready     (rd_rsp_ready),
+    // empty
+    .empty_pass    ({g_layer[2].take_empty, g_layer[1].take_empty, g_layer[0].take_empty}),
+    // held at the join: sibling, join or flight
+    .result_room   ({g_layer[2].pipe_en, g_layer[1].pipe_en, g_layer[0].pipe_en}),
+    .responses     ({g_layer[2].track_valid, g_layer[1].track_valid, g_layer[0].track_valid}),
+    .compare_first ({g_layer[2].c1_valid, g_layer[1].c1_valid, g_layer[0].c1_valid}),
+    .compare_second({g_layer[2].c2_valid, g_layer[1].c2_valid, g_layer[0].c2_valid}),
+    .result_missing(~result_valid),
+    .output_held   (cand_valid && !out_ready),
+    // flight on the request side, and in the compare stages as above
+    .queued        ({g_layer[2].job_q_valid, g_layer[1].job_q_valid, g_layer[0].job_q_valid}),
+    // item held in front of the job queues: sibling, or the join as above
+    .item_held     (job_valid && !job_push),
+    .job_full      (~job_q_in_ready),
+    .join_full     (!trip_q_in_ready)
+);
+
+bind lst_store_reader tb_perf_reader #(
+    .LANES(CFG.lanes)
+) u_perf (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    // hit
+    .rsp_valid   (rsp_valid),
+    .rsp_ready   (rsp_ready),
+    // bank, else flight
+    .dispatched  (seg_valid),
+    .bank_waits  (bank_req[out_bank] && !grant[out_bank]),
+    // lookup, else flight
+    .lookup_waits(ready && !lookup_grant)
 );
