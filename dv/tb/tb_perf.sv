@@ -88,7 +88,8 @@ package tb_perf_pkg;
     line  = "";
     total = 0;
     for (int c = 0; c < CLASSES; c++) begin
-      line = {line, $sformatf("%s%s %0d", c == 0 ? "" : ", ", class_name(c), counts[c])};
+      if (c != 0) line = {line, ", "};
+      line = {line, $sformatf("%s %0d", class_name(c), counts[c])};
       total += 64'(counts[c]);
     end
     return {line, $sformatf(" of %0d", total)};
