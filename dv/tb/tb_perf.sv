@@ -66,6 +66,7 @@ package tb_perf_pkg;
   // probe reads the same window in the same cycle
   bit projecting[2];
   int unsigned proj_event[2];  // number of the engine's event being projected
+  bit split_lost[2];  // an event of the engine started past EVENTS
 
   int unsigned split[2][EVENTS][MAX_WAYS][3][CLASSES];
   int unsigned copy_busy[2][EVENTS][3][MAX_COPIES][2];  // by projecting engine, layer, copy, bank
@@ -513,6 +514,8 @@ module tb_perf_engine
           events[current].tag = ev_ctx.tag;
           events[current].started_at = cycle;
           tb_perf_pkg::proj_event[ENGINE] <= event_count;
+        end else begin
+          tb_perf_pkg::split_lost[ENGINE] = 1'b1;
         end
         event_count++;
       end
@@ -531,8 +534,45 @@ module tb_perf_engine
           ENGINE ? "B" : "A", slowest, slowest_loop, slowest_lanes, slowest_drain);
     end
     check_split();
-    if (tb_perf_pkg::split_printed(WAYS)) report_split();
+    if (tb_perf_pkg::split_printed(WAYS)) begin
+      report_totals();
+      report_split();
+    end
   end
+
+  // Every projected event together, whole engine and per layer
+  function automatic void report_totals();
+    int unsigned all[tb_perf_pkg::CLASSES];
+    int unsigned layers[3][tb_perf_pkg::CLASSES];
+    int unsigned projected;
+    string line;
+
+    projected = 0;
+    foreach (all[c]) all[c] = 0;
+    foreach (layers[k, c]) layers[k][c] = 0;
+    for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
+      if (!events[i].released || !events[i].projected) continue;
+      projected++;
+      for (int w = 0; w < int'(WAYS) && w < int'(tb_perf_pkg::MAX_WAYS); w++) begin
+        for (int k = 0; k < 3; k++) begin
+          foreach (all[c]) begin
+            all[c] += tb_perf_pkg::split[ENGINE][i][w][k][c];
+            layers[k][c] += tb_perf_pkg::split[ENGINE][i][w][k][c];
+          end
+        end
+      end
+    end
+    if (projected == 0) return;
+
+    line = tb_perf_pkg::split_line(all);
+    $display("PERF engine %s: search cycles of %0d projected events: %s", ENGINE ? "B" : "A",
+             projected, line);
+    for (int k = 0; k < 3; k++) begin
+      line = tb_perf_pkg::split_line(layers[k]);
+      $display("PERF engine %s: search cycles of %0d projected events, layer %0d: %s",
+               ENGINE ? "B" : "A", projected, (ENGINE ? 1 : 4) + k, line);
+    end
+  endfunction
 
   function automatic longint unsigned duration(input int index);
     return events[index].released ? events[index].released_at - events[index].started_at : 0;
@@ -715,6 +755,7 @@ module tb_perf_project
 
   longint unsigned triplets[WAYS];
   longint unsigned reads[3];
+  longint unsigned responses[3];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -722,9 +763,31 @@ module tb_perf_project
         if (in_valid[w] && in_ready[w] && !in[w].none) triplets[w]++;
         for (int k = 0; k < 3; k++) begin
           if (rd_rsp_valid[w][k] && rd_rsp_ready[w][k]) begin
-            reads[k] += 64'($countones(tb_perf_pkg::response_banks(
-                                       tb_perf_pkg::RSP_MAX_W'(rd_rsp[w][k]), RSP_W)));
+            reads[k] += 64'($countones(
+                tb_perf_pkg::response_banks(tb_perf_pkg::RSP_MAX_W'(rd_rsp[w][k]), RSP_W)
+            ));
+            responses[k]++;
           end
+        end
+      end
+    end
+  end
+
+  // The split's hit class, counted at the readers, must hold every response
+  // that the ways took
+  always @(tb_perf_pkg::report) begin
+    if (!tb_perf_pkg::split_lost[ENGINE]) begin
+      for (int k = 0; k < 3; k++) begin
+        longint unsigned split_hits;
+        split_hits = 0;
+        for (int i = 0; i < int'(tb_perf_pkg::EVENTS); i++) begin
+          for (int w = 0; w < int'(WAYS) && w < int'(tb_perf_pkg::MAX_WAYS); w++) begin
+            split_hits += 64'(tb_perf_pkg::split[ENGINE][i][w][k][tb_perf_pkg::SPLIT_HIT]);
+          end
+        end
+        if (split_hits != responses[k]) begin
+          $error("projection split: engine %s layer %0d has %0d hit cycles for %0d responses",
+                 ENGINE ? "B" : "A", FIRST_LAYER + k, split_hits, responses[k]);
         end
       end
     end
