@@ -48,7 +48,7 @@ module lst_project_search
     output logic    [SEQ_W-1:0] out_seq
 );
 
-  localparam int unsigned READ_DEPTH = 8;  // reads in flight, as deep as the store's reader queues
+  localparam int unsigned READ_DEPTH = 8;  // reads in flight
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned FIRST_W = $clog2(SPAN);
@@ -67,11 +67,11 @@ module lst_project_search
   typedef logic [SEQ_W-1:0] seq_t;
 
   typedef struct packed {
-    logic [SPAN-1:0]              occ;
-    logic signed [LOW_W-1:0]      low;
-    logic signed [PHI_PRED_W-1:0] phi;
-    logic signed [Z_PRED_W-1:0]   z;
-    logic [SEQ_W-1:0]             seq;
+    logic [SPAN-1:0] occ;
+    low_t            low;
+    phi_pred_t       phi;
+    z_pred_t         z;
+    seq_t            seq;
   } job_t;
 
   typedef struct packed {
@@ -81,9 +81,9 @@ module lst_project_search
   } found_t;
 
   typedef struct packed {
-    logic             found;
-    found_t           hit;
-    logic [SEQ_W-1:0] seq;
+    logic   found;
+    found_t hit;
+    seq_t   seq;
   } result_t;
 
   function automatic ptr_t advance(input ptr_t ptr);
@@ -140,7 +140,7 @@ module lst_project_search
   found_t    [        1:0] c1_hit;
   dphi_t     [        1:0] c1_dphi;
   dz_t       [        1:0] c1_dz;
-  logic      [  SEQ_W-1:0] c1_seq;
+  seq_t                    c1_seq;
   dphi_t     [        1:0] adphi;
   dz_t       [        1:0] adz;
   logic                    c2_valid;
@@ -148,14 +148,14 @@ module lst_project_search
   logic                    c2_fin;
   found_t    [        1:0] c2_hit;
   phi_t      [        1:0] c2_adphi;
-  logic      [  SEQ_W-1:0] c2_seq;
+  seq_t                    c2_seq;
   logic                    c2_pick;  // hit 1 ranks before hit 0
   logic                    c3_valid;
   logic                    c3_keep;
   logic                    c3_fin;
   found_t                  c3_hit;
   phi_t                    c3_adphi;
-  logic      [  SEQ_W-1:0] c3_seq;
+  seq_t                    c3_seq;
   logic                    best_valid;
   found_t                  best_hit;
   phi_t                    best_adphi;
