@@ -10,7 +10,7 @@ module lst_project_search
     parameter int unsigned PHI_PRED_W = PHI_W + 2,
     parameter int unsigned Z_PRED_W   = Z_W + 2,
     parameter int unsigned SEQ_W      = 4,
-    parameter int unsigned DEPTH      = 12             // jobs, and results, held at once
+    parameter int unsigned DEPTH      = 12             // slots, each a job and then its result
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -86,6 +86,15 @@ module lst_project_search
     seq_t   seq;
   } result_t;
 
+  localparam int unsigned SLOT_W = $bits(job_t);
+  localparam int unsigned RESULT_W = $bits(result_t);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  if (RESULT_W > SLOT_W) begin : g_bad_slot
+    $error("lst_project_search: a result does not fit in its job's slot");
+  end
+
   function automatic ptr_t advance(input ptr_t ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -96,16 +105,28 @@ module lst_project_search
     return {adphi, id};
   endfunction
 
-  // JOB QUEUE
-  // A job stays in the queue from entry until its last hit is taken, so
-  // that issue and hit search each read it at their own pointer.
-  job_t                    job_mem                                                      [DEPTH];
+  // SLOTS
+  // A slot holds its job from entry until the job's last hit is taken, so
+  // that issue and hit search each read it at their own pointer, and then
+  // the job's result until the join takes it. Jobs and results together
+  // never need more slots than the triplet queue has entries.
+  slot_t                   slot_mem                                                     [DEPTH];
+  logic      [  DEPTH-1:0] slot_done;  // the slot holds a result
   ptr_t                    wr_ptr;
   ptr_t                    issue_ptr;
   ptr_t                    search_ptr;
+  ptr_t                    out_ptr;
+  count_t                  slot_count;  // slots in use
   count_t                  job_count;  // jobs entered, hits not all taken
   count_t                  issue_count;  // jobs entered, reads not all issued
   logic                    push;
+  job_t                    job_in;
+  logic                    pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Issue reads the span of a job, and the hit search its prediction
+  job_t                    issue_job;
+  job_t                    search_job;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [   SPAN-1:0] issue_occ;
   low_t                    issue_low;
   phi_pred_t               search_phi;
@@ -131,7 +152,6 @@ module lst_project_search
   logic                    read_last;  // the read at the head is its job's last
 
   // HIT SEARCH
-  logic                    pipe_en;
   logic                    take;
   logic      [        1:0] take_hit;
   logic                    c1_valid;
@@ -141,6 +161,7 @@ module lst_project_search
   dphi_t     [        1:0] c1_dphi;
   dz_t       [        1:0] c1_dz;
   seq_t                    c1_seq;
+  ptr_t                    c1_slot;
   dphi_t     [        1:0] adphi;
   dz_t       [        1:0] adz;
   logic                    c2_valid;
@@ -149,6 +170,7 @@ module lst_project_search
   found_t    [        1:0] c2_hit;
   phi_t      [        1:0] c2_adphi;
   seq_t                    c2_seq;
+  ptr_t                    c2_slot;
   logic                    c2_pick;  // hit 1 ranks before hit 0
   logic                    c3_valid;
   logic                    c3_keep;
@@ -156,40 +178,45 @@ module lst_project_search
   found_t                  c3_hit;
   phi_t                    c3_adphi;
   seq_t                    c3_seq;
+  ptr_t                    c3_slot;
   logic                    best_valid;
   found_t                  best_hit;
   phi_t                    best_adphi;
   logic                    better;
 
-  // RESULT QUEUE
-  logic                    result_push;
-  logic                    result_in_ready;
+  // RESULTS
+  logic                    result_write;
   result_t                 result_in;
   result_t                 result_out;
 
   // CYCLE CLASSES
   // Probes read these to account for every cycle of the search. In a cycle
-  // with no hit taken exactly one of the four flags is set.
+  // with no hit taken exactly one of the three flags is set. The hit search
+  // is never held, because each result has its job's slot.
   // verilator lint_off UNUSEDSIGNAL
   logic      [        1:0] hits_taken;
-  logic                    result_held;  // the result queue holds the hit search
   logic                    read_wait;  // a read issued or in flight, no hit
   logic                    req_held;  // a read offered and not accepted, none in flight
   logic                    no_job;
   // verilator lint_on UNUSEDSIGNAL
 
-  // JOB QUEUE
-  assign in_ready   = (job_count < COUNT_W'(DEPTH));
+  // SLOTS
+  assign in_ready   = (slot_count < COUNT_W'(DEPTH));
   assign push       = in_valid && in_ready;
-  assign issue_occ  = job_mem[issue_ptr].occ;
-  assign issue_low  = job_mem[issue_ptr].low;
-  assign search_phi = job_mem[search_ptr].phi;
-  assign search_z   = job_mem[search_ptr].z;
-  assign search_seq = job_mem[search_ptr].seq;
+  assign pop        = out_valid && out_ready;
+  assign job_in     = '{occ: in_occ, low: in_low, phi: in_phi, z: in_z, seq: in_seq};
+  assign issue_job  = job_t'(slot_mem[issue_ptr]);
+  assign search_job = job_t'(slot_mem[search_ptr]);
+  assign issue_occ  = issue_job.occ;
+  assign issue_low  = issue_job.low;
+  assign search_phi = search_job.phi;
+  assign search_z   = search_job.z;
+  assign search_seq = search_job.seq;
 
+  // A result overwrites the low part of its own slot, whose job is done
   always_ff @(posedge clk) begin
-    if (push)
-      job_mem[wr_ptr] <= '{occ: in_occ, low: in_low, phi: in_phi, z: in_z, seq: in_seq};
+    if (push) slot_mem[wr_ptr] <= slot_t'(job_in);
+    if (result_write) slot_mem[c3_slot][RESULT_W-1:0] <= result_in;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,20 +224,32 @@ module lst_project_search
       wr_ptr      <= '0;
       issue_ptr   <= '0;
       search_ptr  <= '0;
+      out_ptr     <= '0;
+      slot_count  <= '0;
       job_count   <= '0;
       issue_count <= '0;
+      slot_done   <= '0;
     end else if (flush) begin
       wr_ptr      <= '0;
       issue_ptr   <= '0;
       search_ptr  <= '0;
+      out_ptr     <= '0;
+      slot_count  <= '0;
       job_count   <= '0;
       issue_count <= '0;
+      slot_done   <= '0;
     end else begin
       if (push) wr_ptr <= advance(wr_ptr);
       if (issue_done) issue_ptr <= advance(issue_ptr);
       if (job_done) search_ptr <= advance(search_ptr);
+      if (pop) out_ptr <= advance(out_ptr);
+      slot_count  <= slot_count + COUNT_W'(push) - COUNT_W'(pop);
       job_count   <= job_count + COUNT_W'(push) - COUNT_W'(job_done);
       issue_count <= issue_count + COUNT_W'(push) - COUNT_W'(issue_done);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (result_write && c3_slot == PTR_W'(i)) slot_done[i] <= 1'b1;
+        else if (pop && out_ptr == PTR_W'(i)) slot_done[i] <= 1'b0;
+      end
     end
   end
 
@@ -271,8 +310,7 @@ module lst_project_search
   // HIT SEARCH
   // Both hits of a response are taken together. Three stages (residuals,
   // windows, the better of the pair) lead to the running best of the job.
-  assign pipe_en      = result_in_ready;
-  assign rd_rsp_ready = read_valid && pipe_en;
+  assign rd_rsp_ready = read_valid;
   assign take         = rd_rsp_valid && rd_rsp_ready;
   assign take_hit     = take ? rd_rsp.valid : 2'b00;
   assign job_done     = take && rd_rsp.last && read_last;
@@ -288,7 +326,7 @@ module lst_project_search
       c2_valid   <= 1'b0;
       c3_valid   <= 1'b0;
       best_valid <= 1'b0;
-    end else if (pipe_en) begin
+    end else begin
       c1_valid <= take;
       c2_valid <= c1_valid;
       c3_valid <= c2_valid;
@@ -298,15 +336,14 @@ module lst_project_search
 
   // Stage 1: residuals
   always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      c1_hit_valid <= take_hit;
-      c1_fin       <= job_done;
-      c1_seq       <= search_seq;
-      for (int p = 0; p < 2; p++) begin
-        c1_hit[p]  <= '{id: rd_rsp.hit[p].id, phi: rd_rsp.hit[p].phi, z: rd_rsp.hit[p].z};
-        c1_dphi[p] <= dphi_t'({1'b0, rd_rsp.hit[p].phi}) - dphi_t'(search_phi);
-        c1_dz[p]   <= dz_t'(rd_rsp.hit[p].z) - dz_t'(search_z);
-      end
+    c1_hit_valid <= take_hit;
+    c1_fin       <= job_done;
+    c1_seq       <= search_seq;
+    c1_slot      <= search_ptr;
+    for (int p = 0; p < 2; p++) begin
+      c1_hit[p]  <= '{id: rd_rsp.hit[p].id, phi: rd_rsp.hit[p].phi, z: rd_rsp.hit[p].z};
+      c1_dphi[p] <= dphi_t'({1'b0, rd_rsp.hit[p].phi}) - dphi_t'(search_phi);
+      c1_dz[p]   <= dz_t'(rd_rsp.hit[p].z) - dz_t'(search_z);
     end
   end
 
@@ -317,15 +354,14 @@ module lst_project_search
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      c2_fin <= c1_fin;
-      c2_seq <= c1_seq;
-      c2_hit <= c1_hit;
-      for (int p = 0; p < 2; p++) begin
-        c2_keep[p]  <= c1_hit_valid[p] && (adphi[p] <= dphi_t'({1'b0, win_phi}))
-            && (adz[p] <= dz_t'({1'b0, win_z}));
-        c2_adphi[p] <= phi_t'(adphi[p]);  // read only inside the window, where it fits
-      end
+    c2_fin  <= c1_fin;
+    c2_seq  <= c1_seq;
+    c2_slot <= c1_slot;
+    c2_hit  <= c1_hit;
+    for (int p = 0; p < 2; p++) begin
+      c2_keep[p]  <= c1_hit_valid[p] && (adphi[p] <= dphi_t'({1'b0, win_phi}))
+          && (adz[p] <= dz_t'({1'b0, win_z}));
+      c2_adphi[p] <= phi_t'(adphi[p]);  // read only inside the window, where it fits
     end
   end
 
@@ -337,13 +373,12 @@ module lst_project_search
   )));
 
   always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      c3_fin   <= c2_fin;
-      c3_seq   <= c2_seq;
-      c3_keep  <= c2_keep[0] || c2_keep[1];
-      c3_hit   <= c2_hit[c2_pick];
-      c3_adphi <= c2_adphi[c2_pick];
-    end
+    c3_fin   <= c2_fin;
+    c3_seq   <= c2_seq;
+    c3_slot  <= c2_slot;
+    c3_keep  <= c2_keep[0] || c2_keep[1];
+    c3_hit   <= c2_hit[c2_pick];
+    c3_adphi <= c2_adphi[c2_pick];
   end
 
   // Running best of the job
@@ -354,46 +389,32 @@ module lst_project_search
   )));
 
   always_ff @(posedge clk) begin
-    if (pipe_en && better) begin
+    if (better) begin
       best_hit   <= c3_hit;
       best_adphi <= c3_adphi;
     end
   end
 
-  // RESULT QUEUE
-  assign result_push = pipe_en && c3_valid && c3_fin;
-  assign result_in   = '{found: better || best_valid, hit: better ? c3_hit : best_hit, seq: c3_seq};
-
-  // verilator lint_off PINCONNECTEMPTY
-  lst_fifo #(
-      .T    (result_t),
-      .DEPTH(DEPTH)
-  ) u_result_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (result_push),
-      .in_ready (result_in_ready),
-      .in_data  (result_in),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (result_out),
-      .count    ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign out_found   = result_out.found;
-  assign out_id      = result_out.hit.id;
-  assign out_phi     = result_out.hit.phi;
-  assign out_z       = result_out.hit.z;
-  assign out_seq     = result_out.seq;
+  // RESULTS
+  assign result_write = c3_valid && c3_fin;
+  assign result_in = '{
+          found: better || best_valid,
+          hit: better ? c3_hit : best_hit,
+          seq: c3_seq
+      };
+  assign out_valid = slot_done[out_ptr];
+  assign result_out = result_t'(slot_mem[out_ptr][RESULT_W-1:0]);
+  assign out_found = result_out.found;
+  assign out_id = result_out.hit.id;
+  assign out_phi = result_out.hit.phi;
+  assign out_z = result_out.hit.z;
+  assign out_seq = result_out.seq;
 
   // CYCLE CLASSES
-  assign hits_taken  = 2'(take_hit[0]) + 2'(take_hit[1]);
-  assign result_held = !pipe_en && (job_count != '0 || c1_valid || c2_valid || c3_valid);
-  assign read_wait   = pipe_en && !take && (read_valid || req_fire);
-  assign req_held    = pipe_en && !read_valid && rd_req_valid && !rd_req_ready;
-  assign no_job      = !result_held && (job_count == '0);
+  assign hits_taken = 2'(take_hit[0]) + 2'(take_hit[1]);
+  assign read_wait = !take && (read_valid || req_fire);
+  assign req_held = !read_valid && rd_req_valid && !rd_req_ready;
+  assign no_job = (job_count == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -432,14 +453,26 @@ module lst_project_search
   a_rsp_has_hit :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     rd_rsp_valid |-> rd_rsp.valid != 2'b00);
-  // Every job that entered has its place in the result queue
-  a_result_room :
+  a_jobs_in_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) job_count <= slot_count);
+  // A job enters a free slot, and a result goes to its own job's slot, one
+  // of the slots whose jobs are done, ahead of the search and holding no
+  // result yet, so the results never overrun their queue
+  function automatic int from_out(input ptr_t ptr);
+    return (int'(ptr) - int'(out_ptr) + int'(DEPTH)) % int'(DEPTH);
+  endfunction
+
+  a_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) push |-> !slot_done[wr_ptr]);
+  a_result_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    c3_valid && c3_fin |-> result_in_ready);
-  a_held_bound :
+    result_write |-> !slot_done[c3_slot]
+        && from_out(
+      c3_slot
+  ) < int'(slot_count) - int'(job_count));
+  a_results_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    32'(job_count) + 32'(c1_valid && c1_fin) + 32'(c2_valid && c2_fin) + 32'(c3_valid && c3_fin)
-        + 32'(u_result_q.count) <= DEPTH);
+    result_write && c3_slot != out_ptr |-> slot_done[(c3_slot == '0) ? PTR_W'(DEPTH - 1) : c3_slot - 1'b1]);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid && $stable(
@@ -447,7 +480,7 @@ module lst_project_search
   ));
   a_cycle_class :
   assert property (@(posedge clk) disable iff (!rst_n || flush) (hits_taken != '0) || $onehot(
-      {result_held, read_wait, req_held, no_job}
+      {read_wait, req_held, no_job}
   ));
 `endif
 

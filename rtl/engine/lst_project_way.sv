@@ -48,7 +48,8 @@ module lst_project_way
   localparam int unsigned ROWS = 2 * PAR_W + 2;  // two products, the offset and a constant
   localparam int unsigned NEAR_PHI_W = PHI_W + 2;  // predictions as the hit search keeps them
   localparam int unsigned NEAR_Z_W = Z_W + 2;
-  localparam int unsigned LOW_W = 12;  // signed first bin of the span once in range
+  // signed first bin of the span, once in range
+  localparam int unsigned LOW_W = $clog2(CFG.bin_count) + 2;
   localparam int unsigned CLIP_W = LOW_W + 1;
   localparam int unsigned TRIP_DEPTH = 12;
   localparam int unsigned SEQ_W = $clog2(TRIP_DEPTH + 1);  // tells apart the queued triplets
@@ -543,9 +544,10 @@ module lst_project_way
   end
 
   // LAYER SEARCH
-  // Each search holds as many jobs and as many results as the triplet queue
-  // holds triplets, so that no layer waits on a sibling before that queue is
-  // full.
+  // Each search has a slot per triplet queue entry, which holds a job and
+  // then its result, so that no layer waits on a sibling before that queue
+  // is full. Separate job and result queues of that depth put one way at
+  // 63,790 cells, past what one layout run can place.
   for (genvar k = 0; k < PROJ; k++) begin : g_layer
     lst_project_search #(
         .CFG       (CFG),
