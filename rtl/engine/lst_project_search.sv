@@ -1,4 +1,4 @@
-// One layer search of a projection way, from its job queue to its result queue.
+// One layer search of a projection way: job and result slots, bin reads and the best hit.
 module lst_project_search
   import lst_pkg::*;
 #(
