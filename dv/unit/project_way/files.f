@@ -1,0 +1,11 @@
+../../../rtl/pkg/lst_pkg.sv
+../../../rtl/common/lst_fifo.sv
+../../../rtl/common/lst_rr_arb.sv
+../../../rtl/common/lst_ram_1r1w.sv
+../../../rtl/macro/fakeregfile_128x64.sv
+../../../rtl/engine/lst_project_search.sv
+../../../rtl/engine/lst_project_way.sv
+../engine/tb_store_reader.sv
+tb_way_ref_pkg.sv
+tb_project_way_bench.sv
+tb_project_way.sv
