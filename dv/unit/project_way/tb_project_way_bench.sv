@@ -707,6 +707,28 @@ module tb_project_way_bench
     run_phase(trips);
   endtask
 
+  // z predictions a multiple of 2^14 and 2^15 away from the hits, which a
+  // prediction cut short would find
+  task automatic z_wide_directed();
+    trip_queue_t trips;
+    begin_phase("z_past_14_bits");
+    for (int k = 0; k < 3; k++) begin
+      plain_layer(k, 0, 3, 2, 50, 100);
+      lists[k].push_back(make_hit(k, 0, 400, 0));
+      lists[k].push_back(make_hit(k, 1, 800, -50));
+    end
+    tab.proj[0].pred.off_z = 16'(16384);
+    tab.proj[1].pred.off_z = 16'(-16384);
+    tab.proj[2].pred.off_z = 16'(-32768);
+    for (int i = 0; i < 4; i++) begin
+      trips.push_back(make_trip(400, 0));
+      trips.push_back(make_trip(800, -50));
+      trips.push_back(make_trip(800, 32767));
+    end
+    expect_hand("z_pred 2^14", trips[0], 1'b0, 0);
+    run_phase(trips);
+  endtask
+
   task automatic boundary_random(input int rounds);
     for (int round = 0; round < rounds; round++) begin
       trip_queue_t trips;
@@ -1097,18 +1119,32 @@ module tb_project_way_bench
     end
   endtask
 
-  // Everything at once
+  // Everything at once. Every other round takes coefficients, offsets,
+  // windows and parameters over their whole range now and then.
   task automatic mixed_random(input int rounds);
     for (int round = 0; round < rounds; round++) begin
       trip_queue_t trips;
-      begin_phase("mixed_random");
+      bit extreme;
+      extreme = round % 2 == 1;
+      begin_phase(extreme ? "extreme_random" : "mixed_random");
       random_knobs();
       for (int k = 0; k < 3; k++) begin
         random_layer_tab(k);
+        if (extreme && random_int(0, 1) == 1) begin
+          tab.proj[k].pred = lst_pred_t'({$urandom, $urandom, $urandom, $urandom});
+          tab.proj[k].win_phi = phi_t'($urandom);
+          tab.proj[k].win_z = 12'($urandom);
+        end
         add_random_hits(k, random_int(0, HITS), 0, 6000, 1 << random_int(0, 3), 400);
+        if (extreme) add_random_hits(k, random_int(0, 20), 0, 65535, 1, 2048);
       end
       tab.min_hits = 3'(random_int(0, 7));
-      for (int i = 0; i < 80; i++) trips.push_back(random_trip(-200, 6200));
+      for (int i = 0; i < 80; i++) begin
+        trips.push_back(random_trip(-200, 6200));
+        if (extreme && random_int(0, 3) == 0) begin
+          trips[$].par = lst_par_t'({$urandom, $urandom, $urandom});
+        end
+      end
       run_phase(trips);
     end
   endtask
@@ -1139,15 +1175,16 @@ module tb_project_way_bench
     rst_n = 1'b1;
 
     edges_directed();
-    edges_random(4);
+    edges_random(8);
     boundary_directed();
-    boundary_random(4);
+    z_wide_directed();
+    boundary_random(8);
     windows_directed();
-    windows_random(4);
+    windows_random(8);
     crowded_directed();
-    crowded_random(2);
+    crowded_random(4);
     ties_directed();
-    ties_random(3);
+    ties_random(6);
     for (int k = 0; k < 3; k++) held_layer(k, 300, 1'b0);
     for (int k = 0; k < 3; k++) held_layer(k, 200 + random_int(0, 200), 1'b1);
     flush_directed(1'b0);
@@ -1155,7 +1192,7 @@ module tb_project_way_bench
     backpressure(1'b0);
     backpressure(1'b1);
     rate_run();
-    mixed_random(4);
+    mixed_random(12);
 
     $display(
         "engine %0d, %0d ways: %0d items, %0d results, %0d drops, %0d tied layers, %0d two-hit responses",
