@@ -19,27 +19,27 @@ module tb_store_reader
     input int       req_stall,                   // percent of cycles
     input int       rsp_stall,                   // percent of cycles, per bank when PAIR
 
-    input  logic       req_valid,
-    output logic       req_ready,
-    input  lst_rdreq_t req,
-    output logic       rsp_valid,
-    input  logic       rsp_ready,
-    output rsp_t       rsp,
+    input  logic        req_valid,
+    output logic        req_ready,
+    input  lst_rdreq_t  req,
+    output logic        rsp_valid,
+    input  logic        rsp_ready,
+    output rsp_t        rsp,
 
     output int errors,
     output int requests,
-    output int served     // hits taken
+    output int served                            // hits taken
 );
 
   // Separate queues side by side, because Verilator names an unpacked struct
   // after the first instance and clashes across parameter sets
-  lst_rdrsp_t  pending    [$];
-  longint      pending_due[$];
-  lst_hit_t    bank_even  [$];
-  lst_hit_t    bank_odd   [$];
-  int          read_even  [$];  // hits left per read and bank
-  int          read_odd   [$];
-  longint      read_due   [$];
+  lst_rdrsp_t pending    [$];
+  longint     pending_due[$];
+  lst_hit_t   bank_even  [$];
+  lst_hit_t   bank_odd   [$];
+  int         read_even  [$];                    // hits left per read and bank
+  int         read_odd   [$];
+  longint     read_due   [$];
   lst_rdpair_t pair;
   int          queued;
   longint      cycle;
@@ -223,11 +223,11 @@ module tb_store_reader
         end else if (pending.size() != 0 && pending_due[0] <= cycle && $urandom_range(
                 99
             ) >= rsp_stall) begin
-          rsp_valid   <= 1'b1;
-          pair.valid  <= 2'b01;
-          pair.hit[0] <= pending[0].hit;
-          pair.hit[1] <= '0;
-          pair.last   <= pending[0].last;
+          rsp_valid       <= 1'b1;
+          pair.valid      <= 2'b01;
+          pair.hit[0]     <= pending[0].hit;
+          pair.hit[1]     <= '0;
+          pair.last       <= pending[0].last;
         end else begin
           rsp_valid <= 1'b0;
         end
