@@ -126,7 +126,9 @@ module tb_project_way_bench
     string text;
     text = $sformatf("seed %0d item %0d mask %06b", c.seed_idx, c.item, c.mask);
     for (int l = 0; l < LAYERS; l++) begin
-      text = {text, $sformatf(" L%0d id %0d phi %0d z %0d", l + 1, c.id[l], c.phi[l], c.z[l])};
+      text = {
+        text, $sformatf(" L%0d id %0d phi %0d z %0d", l + 1, c.id[l], c.phi[l], int'(c.z[l]))
+      };
     end
     return text;
   endfunction
@@ -312,6 +314,28 @@ module tb_project_way_bench
       if (expect_cand.size() > held_most) held_most = expect_cand.size();
     end else begin
       out_wait <= 1'b0;
+    end
+  end
+
+  // Nothing is accepted or offered while the way is in reset. The first
+  // reset cycle is skipped, because reset may start at that edge.
+  int reset_cycles;
+  bit started;  // the first reset is over
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_cycles <= 0;
+    end else begin
+      reset_cycles <= reset_cycles + 1;
+      if (started && reset_cycles > 0) begin
+        check(!in_ready && rd_req_valid == '0 && rd_rsp_ready == '0 && !out_valid, $sformatf(
+              "in reset: in_ready %0b, read requests %03b, response ready %03b, out_valid %0b",
+              in_ready,
+              rd_req_valid,
+              rd_rsp_ready,
+              out_valid
+              ));
+      end
     end
   end
 
@@ -509,6 +533,7 @@ module tb_project_way_bench
     send_queue.delete();
     clear_board();
     repeat (3) @(negedge clk);
+    store_errors_before = '{0, 0, 0};
     rst_n = 1'b1;
   endtask
 
@@ -1011,6 +1036,8 @@ module tb_project_way_bench
       @(negedge clk);
       waited++;
     end
+    // The random variant flushes with results waiting at the output too
+    if (random_knob) out_hold = 1'b1;
     seen = 1'b0;
     while (!seen && waited < 4000) begin
       @(negedge clk);
@@ -1028,6 +1055,7 @@ module tb_project_way_bench
     send_queue.delete();
     @(negedge clk);
     flush = 1'b0;
+    out_hold = 1'b0;
     clear_board();
 
     // New table and layers after the flush
@@ -1073,6 +1101,35 @@ module tb_project_way_bench
           "the way held %0d items, limit %0d", held_most, HOLD_LIMIT));
     $display("engine %0d, %0d ways, %s: at most %0d items held", ENGINE, CFG.proj_ways, phase,
              held_most);
+  endtask
+
+  // Reset in mid-traffic, with new items waiting for the first cycle after it
+  task automatic reset_mid_traffic(input bit random_knob);
+    trip_queue_t trips;
+    int results_before;
+    int drops_before;
+    begin_phase(random_knob ? "reset_random" : "reset_mid_traffic");
+    if (random_knob) random_knobs();
+    busy_layers(2, 4);
+    for (int i = 0; i < 30; i++) trips.push_back(busy_trip(2, 4));
+    load_layers();
+    send(trips);
+    repeat (random_knob ? random_int(5, 150) : 40) @(negedge clk);
+    rst_n = 1'b0;
+    send_queue.delete();
+    clear_board();
+    repeat (3) @(negedge clk);
+    store_errors_before = '{0, 0, 0};
+    trips.delete();
+    for (int i = 0; i < 30; i++) trips.push_back(busy_trip(2, 4));
+    results_before = results;
+    drops_before   = drops;
+    send(trips);
+    valid_percent = 100;
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    valid_percent = random_knob ? random_int(30, 100) : 80;
+    end_phase(results_before, drops_before);
   endtask
 
   // Hits a layer takes per cycle, with no stall anywhere. Busy cycles are
@@ -1168,11 +1225,13 @@ module tb_project_way_bench
       busy_cycles[k]  = 0;
       last_req_seq[k] = -1;
     end
+    started = 1'b0;
     begin_phase("reset");
     load_layers();
     clear_board();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    started = 1'b1;
 
     edges_directed();
     edges_random(8);
@@ -1189,6 +1248,8 @@ module tb_project_way_bench
     for (int k = 0; k < 3; k++) held_layer(k, 200 + random_int(0, 200), 1'b1);
     flush_directed(1'b0);
     flush_directed(1'b1);
+    reset_mid_traffic(1'b0);
+    for (int round = 0; round < 3; round++) reset_mid_traffic(1'b1);
     backpressure(1'b0);
     backpressure(1'b1);
     rate_run();
