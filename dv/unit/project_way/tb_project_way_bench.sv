@@ -358,7 +358,7 @@ module tb_project_way_bench
     end
   end
 
-  // STIMULUS HELPERS
+  // STIMULUS BUILDERS
   function automatic int random_int(input int low, input int high);
     return low + int'($urandom_range(high - low));
   endfunction
