@@ -296,7 +296,8 @@ module lst_project_way
   assign pred_load  = !pred_valid || diff_load;
   assign prod_load  = !prod_valid || pred_load;
   assign front_load = !front_valid || prod_load;
-  assign in_ready   = front_load;
+  // Nothing is taken while in reset
+  assign in_ready   = front_load && rst_n;
   assign in_take    = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
