@@ -719,6 +719,36 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     !(project_out_valid && project_out_ready) || in_flight[SEED_W'(project_out.seed_idx)] != 0);
 
+  // WAY HOLD
+  // Items of a way from the deal to its result, which is a candidate taken
+  // into the output stage of lst_project or a minimum-hit drop. The count
+  // takes in the seed-parameter stage, the seed FIFO and the way.
+  localparam int unsigned WAY_HOLD = 40;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way_hold
+    int unsigned held;  // dealt before this cycle and not yet left
+    logic        dealt;
+    logic        left;
+
+    assign dealt = merge_valid[w] && merge_ready[w];
+    assign left  = u_project.way_valid[w] && u_project.way_ready[w];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held <= 0;
+      end else if (flush) begin
+        held <= 0;
+      end else begin
+        held <= held + 32'(dealt) - 32'(left);
+      end
+    end
+
+    a_way_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) held + 32'(dealt) <= WAY_HOLD);
+    a_way_left_dealt :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) left |-> held != 0);
+  end
+
   a_align_in_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     align_in_valid && !align_in_ready |=> align_in_valid && $stable(

@@ -140,6 +140,105 @@ module lst_lane
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // ROADS HELD
+  // A road counts from the cycle the encoder sends it until its bins have
+  // been walked and no triplet of it is left in the lane, that is in the
+  // token register, the R-z stages or the output queue. The lane keeps road
+  // order and a seed hit stays in one lane, so seed index and road number
+  // tell the walked roads apart there. A triplet that fails the R-z test
+  // leaves at the test, and a bare end marker is no triplet.
+  localparam int unsigned ROAD_HOLD = 40;
+  localparam int unsigned PLACES = 16;  // enough for every stage after the walk
+
+  typedef struct packed {
+    cnt_t              seed;
+    logic [ROAD_W-1:0] road;
+  } road_key_t;
+
+  int unsigned unwalked;  // sent and not yet walked
+  int unsigned walked_held;  // walked, with a triplet still in the lane
+  logic        road_sent;
+  logic        road_walked;
+
+  assign road_sent   = pse_out_valid && pse_out_ready;
+  assign road_walked = u_expand.u_hits.walk_go && u_expand.u_hits.road_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwalked <= 0;
+    end else if (flush) begin
+      unwalked <= 0;
+    end else begin
+      unwalked <= unwalked + 32'(road_sent) - 32'(road_walked);
+    end
+  end
+
+  always_comb begin
+    road_key_t   keys    [PLACES];
+    logic        found   [PLACES];
+    int unsigned places;
+    road_key_t   walking;
+
+    places = 0;
+    for (int p = 0; p < PLACES; p++) begin
+      keys[p]  = '0;
+      found[p] = 1'b0;
+    end
+
+    if (u_expand.u_hits.tok_valid && u_expand.u_hits.tok_trip[0]) begin
+      keys[places] = {u_expand.u_hits.tok_seed_idx, u_expand.u_hits.tok_road};
+      places++;
+    end
+    if (u_expand.u_trip.trip_valid && u_expand.u_trip.trip_tok.trip[0]) begin
+      keys[places] = {u_expand.u_trip.trip_tok.seed_idx, u_expand.u_trip.trip_tok.road};
+      places++;
+    end
+    if (u_expand.u_trip.prod_valid && u_expand.u_trip.prod_tok.trip[0]) begin
+      keys[places] = {u_expand.u_trip.prod_tok.seed_idx, u_expand.u_trip.prod_tok.road};
+      places++;
+    end
+    if (u_expand.u_trip.sum_valid && u_expand.u_trip.sum_tok.trip[0]) begin
+      keys[places] = {u_expand.u_trip.sum_tok.seed_idx, u_expand.u_trip.sum_tok.road};
+      places++;
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (u_expand.u_trip.res_emit[b] && !u_expand.u_trip.res[b].none) begin
+        keys[places] = {u_expand.u_trip.res[b].seed_idx, u_expand.u_trip.res[b].road};
+        places++;
+      end
+    end
+    for (int k = 0; k < int'(u_expand.u_trip.u_out_q.count); k++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      lst_triplet_t queued;  // only its seed, road and marker bit are read
+      // verilator lint_on UNUSEDSIGNAL
+      queued = u_expand.u_trip.u_out_q.mem[(int'(u_expand.u_trip.u_out_q.rd_ptr) + k)
+          % u_expand.u_trip.u_out_q.DEPTH];
+      if (!queued.none) begin
+        keys[places] = {queued.seed_idx, queued.road};
+        places++;
+      end
+    end
+
+    // The road being walked is counted as unwalked
+    walking = {u_expand.u_hits.walk_info.seed.seed_idx, u_expand.u_hits.walk_info.road};
+    walked_held = 0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (p < places && !(u_expand.u_hits.walk_valid && keys[p] == walking)) begin
+        found[p] = 1'b1;
+        for (int q = 0; q < p; q++) begin
+          if (found[q] && keys[q] == keys[p]) found[p] = 1'b0;
+        end
+        if (found[p]) walked_held++;
+      end
+    end
+  end
+
+  a_road_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    unwalked + 32'(road_sent) + walked_held <= ROAD_HOLD);
+  a_walk_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) road_walked |-> unwalked != 0);
+
   a_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> free);
   a_hold_roads :
