@@ -60,14 +60,14 @@ module lst_engine_complete_fv
   // EVENT BUFFERS
   // Event k reads buffer k mod 2 and the next event's buffer is filled
   // meanwhile, as the sequencer guarantees.
-  logic                                    ev_start;
-  logic                                    ev_cut;
-  logic                                    ev_done;
-  logic                                    proc_valid;
-  logic                                    proc_buf;
-  logic                                    next_buf;
-  logic                                    held;  // started and not yet released by the sequencer
-  logic                                    cut_taken;
+  logic                                     ev_start;
+  logic                                     ev_cut;
+  logic                                     ev_done;
+  logic                                     proc_valid;
+  logic                                     proc_buf;
+  logic                                     next_buf;
+  logic                                     held;  // started and not yet released by the sequencer
+  logic                                     cut_taken;
 
   // STORES
   // X and Y serve the lanes and then the other engine's projection, the
@@ -75,61 +75,67 @@ module lst_engine_complete_fv
   // this engine's projection, and the third serves this projection alone.
   // The seed layer's own bin readers belong to the other engine and take
   // no part in this engine's work, so they stay idle.
-  logic       [LAYERS_USED-1:0][ BINS-1:0] bitmap;
-  cnt_t       [LAYERS_USED-1:0]            count;
-  lst_hit_t   [LAYERS_USED-1:0]            seed_hit;
+  logic        [LAYERS_USED-1:0][ BINS-1:0] bitmap;
+  cnt_t        [LAYERS_USED-1:0]            count;
+  lst_hit_t    [LAYERS_USED-1:0]            seed_hit;
 
-  logic       [            1:0][  LANES:0] xy_valid;
-  logic       [            1:0][  LANES:0] xy_ready;
-  lst_rdreq_t [            1:0][  LANES:0] xy_req;
-  logic       [            1:0][  LANES:0] xy_rsp_valid;
-  logic       [            1:0][  LANES:0] xy_rsp_ready;
-  lst_rdrsp_t [            1:0][  LANES:0] xy_rsp;
-  logic       [            1:0][   PJ-1:0] pj_valid;
-  logic       [            1:0][   PJ-1:0] pj_ready;
-  lst_rdreq_t [            1:0][   PJ-1:0] pj_req;
-  logic       [            1:0][   PJ-1:0] pj_rsp_valid;
-  logic       [            1:0][   PJ-1:0] pj_rsp_ready;
-  lst_rdrsp_t [            1:0][   PJ-1:0] pj_rsp;
+  logic        [            1:0][  LANES:0] xy_valid;
+  logic        [            1:0][  LANES:0] xy_ready;
+  lst_rdreq_t  [            1:0][  LANES:0] xy_req;
+  logic        [            1:0][  LANES:0] xy_rsp_valid;
+  logic        [            1:0][  LANES:0] xy_rsp_ready;
+  lst_rdpair_t [            1:0][  LANES:0] xy_rsp;
+  logic        [            1:0][   PJ-1:0] pj_valid;
+  logic        [            1:0][   PJ-1:0] pj_ready;
+  lst_rdreq_t  [            1:0][   PJ-1:0] pj_req;
+  logic        [            1:0][   PJ-1:0] pj_rsp_valid;
+  logic        [            1:0][   PJ-1:0] pj_rsp_ready;
+  lst_rdpair_t [            1:0][   PJ-1:0] pj_rsp;
 
-  logic       [            1:0][LANES-1:0] lane_req_valid;
-  logic       [            1:0][LANES-1:0] lane_req_ready;
-  lst_rdreq_t [            1:0][LANES-1:0] lane_req;
-  logic       [            1:0][LANES-1:0] lane_rsp_valid;
-  logic       [            1:0][LANES-1:0] lane_rsp_ready;
-  lst_rdrsp_t [            1:0][LANES-1:0] lane_rsp;
-  logic       [       WAYS-1:0][      2:0] proj_req_valid;
-  logic       [       WAYS-1:0][      2:0] proj_req_ready;
-  lst_rdreq_t [       WAYS-1:0][      2:0] proj_req;
-  logic       [       WAYS-1:0][      2:0] proj_rsp_valid;
-  logic       [       WAYS-1:0][      2:0] proj_rsp_ready;
-  lst_rdrsp_t [       WAYS-1:0][      2:0] proj_rsp;
-  logic       [       WAYS-1:0]            last_valid;
-  logic       [       WAYS-1:0]            last_ready;
-  lst_rdreq_t [       WAYS-1:0]            last_req;
-  logic       [       WAYS-1:0]            last_rsp_valid;
-  logic       [       WAYS-1:0]            last_rsp_ready;
-  lst_rdrsp_t [       WAYS-1:0]            last_rsp;
+  logic        [            1:0][LANES-1:0] lane_req_valid;
+  logic        [            1:0][LANES-1:0] lane_req_ready;
+  lst_rdreq_t  [            1:0][LANES-1:0] lane_req;
+  logic        [            1:0][LANES-1:0] lane_rsp_valid;
+  logic        [            1:0][LANES-1:0] lane_rsp_ready;
+  lst_rdrsp_t  [            1:0][LANES-1:0] lane_rsp;
+  logic        [       WAYS-1:0][      2:0] proj_req_valid;
+  logic        [       WAYS-1:0][      2:0] proj_req_ready;
+  lst_rdreq_t  [       WAYS-1:0][      2:0] proj_req;
+  logic        [       WAYS-1:0][      2:0] proj_rsp_valid;
+  logic        [       WAYS-1:0][      2:0] proj_rsp_ready;
+  lst_rdpair_t [       WAYS-1:0][      2:0] proj_rsp;
+  logic        [       WAYS-1:0]            last_valid;
+  logic        [       WAYS-1:0]            last_ready;
+  lst_rdreq_t  [       WAYS-1:0]            last_req;
+  logic        [       WAYS-1:0]            last_rsp_valid;
+  logic        [       WAYS-1:0]            last_rsp_ready;
+  lst_rdpair_t [       WAYS-1:0]            last_rsp;
 
-  logic                                    seed_rd_en;
-  hit_id_t                                 seed_rd_idx;
-  lst_hit_t                                seed_rd_hit;
-  logic                                    idle_ready;
-  logic                                    idle_rsp_valid;
-  lst_rdrsp_t                              idle_rsp;
+  logic                                     seed_rd_en;
+  hit_id_t                                  seed_rd_idx;
+  lst_hit_t                                 seed_rd_hit;
+  logic                                     idle_ready;
+  logic                                     idle_rsp_valid;
+  lst_rdpair_t                              idle_rsp;
 
   for (genvar l = 0; l < 2; l++) begin : g_xy
     assign xy_valid[l] = {other_proj_valid[l], lane_req_valid[l]};
     assign xy_req[l] = {other_proj[l], lane_req[l]};
     assign lane_req_ready[l] = xy_ready[l][LANES-1:0];
     assign lane_rsp_valid[l] = xy_rsp_valid[l][LANES-1:0];
-    assign lane_rsp[l] = xy_rsp[l][LANES-1:0];
     assign xy_rsp_ready[l] = {other_proj_rsp_ready[l], lane_rsp_ready[l]};
 
+    // A lane's response carries its one hit in hit 0
+    for (genvar i = 0; i < LANES; i++) begin : g_lane
+      assign lane_rsp[l][i].hit  = xy_rsp[l][i].hit[0];
+      assign lane_rsp[l][i].last = xy_rsp[l][i].last;
+    end
+
     lst_store #(
-        .CFG      (CFG),
-        .SEED_LIST(1'b0),
-        .READERS  (LANES + 1)
+        .CFG         (CFG),
+        .SEED_LIST   (1'b0),
+        .READERS     (LANES + 1),
+        .LANE_READERS(LANES)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -169,9 +175,10 @@ module lst_engine_complete_fv
     end
 
     lst_store #(
-        .CFG      (CFG),
-        .SEED_LIST(1'b0),
-        .READERS  (PJ)
+        .CFG         (CFG),
+        .SEED_LIST   (1'b0),
+        .READERS     (PJ),
+        .LANE_READERS(LANES)
     ) u_store (
         .clk         (clk),
         .rst_n       (rst_n),

@@ -46,7 +46,7 @@ module tb_engine_bench
   lst_rdreq_t   [   WAYS-1:0][      2:0] proj_req;
   logic         [   WAYS-1:0][      2:0] proj_rsp_valid;
   logic         [   WAYS-1:0][      2:0] proj_rsp_ready;
-  lst_rdrsp_t   [   WAYS-1:0][      2:0] proj_rsp;
+  lst_rdpair_t  [   WAYS-1:0][      2:0] proj_rsp;
   logic                                  out_valid;
   logic                                  out_ready;
   lst_item_t                             out;
@@ -60,6 +60,7 @@ module tb_engine_bench
   logic         [READERS-1:0]            rd_rsp_valid;
   logic         [READERS-1:0]            rd_rsp_ready;
   lst_rdrsp_t   [READERS-1:0]            rd_rsp;
+  lst_rdpair_t  [READERS-1:0]            pair_rsp;
 
   lst_hit_t                              hits               [  ROLES] [HITS];
   int                                    totals             [  ROLES];
@@ -133,35 +134,66 @@ module tb_engine_bench
       assign rd_req[R]            = proj_req[w][k];
       assign proj_req_ready[w][k] = rd_req_ready[R];
       assign proj_rsp_valid[w][k] = rd_rsp_valid[R];
-      assign proj_rsp[w][k]       = rd_rsp[R];
+      assign proj_rsp[w][k]       = pair_rsp[R];
       assign rd_rsp_ready[R]      = proj_rsp_ready[w][k];
     end
   end
 
+  // Lane readers answer one hit a cycle in bin order, projection readers
+  // up to one hit of each parity bank
   for (genvar r = 0; r < READERS; r++) begin : g_store
     localparam int ROLE = (r < 2 * LANES) ? r / LANES : (r - 2 * LANES) % 3 + 2;
-    tb_store_reader #(
-        .CFG(CFG)
-    ) u_store (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush      (store_flush),
-        .hits       (hits[ROLE]),
-        .hit_total  (totals[ROLE]),
-        .latency_min(latency_min),
-        .latency_max(latency_max),
-        .req_stall  (req_stall),
-        .rsp_stall  (rsp_stall),
-        .req_valid  (rd_req_valid[r]),
-        .req_ready  (rd_req_ready[r]),
-        .req        (rd_req[r]),
-        .rsp_valid  (rd_rsp_valid[r]),
-        .rsp_ready  (rd_rsp_ready[r]),
-        .rsp        (rd_rsp[r]),
-        .errors     (store_errors[r]),
-        .requests   (store_requests[r]),
-        .served     (store_served[r])
-    );
+    if (r < 2 * LANES) begin : g_lane
+      tb_store_reader #(
+          .CFG(CFG)
+      ) u_store (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush      (store_flush),
+          .hits       (hits[ROLE]),
+          .hit_total  (totals[ROLE]),
+          .latency_min(latency_min),
+          .latency_max(latency_max),
+          .req_stall  (req_stall),
+          .rsp_stall  (rsp_stall),
+          .req_valid  (rd_req_valid[r]),
+          .req_ready  (rd_req_ready[r]),
+          .req        (rd_req[r]),
+          .rsp_valid  (rd_rsp_valid[r]),
+          .rsp_ready  (rd_rsp_ready[r]),
+          .rsp        (rd_rsp[r]),
+          .errors     (store_errors[r]),
+          .requests   (store_requests[r]),
+          .served     (store_served[r])
+      );
+      assign pair_rsp[r] = '0;
+    end else begin : g_pair
+      tb_store_reader #(
+          .CFG  (CFG),
+          .PAIR (1'b1),
+          .rsp_t(lst_rdpair_t)
+      ) u_store (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush      (store_flush),
+          .hits       (hits[ROLE]),
+          .hit_total  (totals[ROLE]),
+          .latency_min(latency_min),
+          .latency_max(latency_max),
+          .req_stall  (req_stall),
+          .rsp_stall  (rsp_stall),
+          .req_valid  (rd_req_valid[r]),
+          .req_ready  (rd_req_ready[r]),
+          .req        (rd_req[r]),
+          .rsp_valid  (rd_rsp_valid[r]),
+          .rsp_ready  (rd_rsp_ready[r]),
+          .rsp        (pair_rsp[r]),
+          .errors     (store_errors[r]),
+          .requests   (store_requests[r]),
+          .served     (store_served[r])
+      );
+      assign rd_rsp[r] = '0;
+    end
   end
 
   // The store reads with the cut, as the event sequencer makes it
