@@ -50,7 +50,7 @@ SBY_FILES  := $(wildcard dv/formal/*/*.sby)
 CCACHE    ?= $(shell command -v ccache)
 objcache   = $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache)
 
-.PHONY: all lint elab test formal formal-first mutants summary clean FORCE
+.PHONY: all lint elab test formal formal-first mutants mutant-rows summary clean FORCE
 
 all: lint elab test
 
@@ -244,17 +244,39 @@ $(BUILD)/formal/%.result: FORCE
 	fi
 
 # MUTANTS
-# Each row of the mutant table is applied to its own copy of rtl/ and dv/
-# and run against the test it names. MUTANTS picks rows by id or unit.
+# Each row of the mutant tables is applied to its own copy of rtl/ and dv/
+# and run against the test it names, once that test has passed on an
+# unchanged copy. MUTANTS picks rows by id or unit. The rows run in a make
+# of their own, MUTANT_JOBS at a time, which is kept off the jobserver of
+# the calling make.
 MUTANTS      ?=
-MUTANT_TABLE ?= dv/mutants/table.tsv
 MUTANT_JOBS  ?= 2
 EQY_JOBS     ?= 4
+EQY_TIMEOUT  ?= 1200
+MUTANT_DIR    = $(BUILD)/mutants
 
 mutants:
-	@$(objcache) python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --jobs $(MUTANT_JOBS) \
-	  --vjobs $(VJOBS) --eqy-jobs $(EQY_JOBS) --seed $(SEED) --timeout $(TIMEOUT) $(MUTANTS); status=$$?; \
+	@rm -f $(MUTANT_DIR)/*.verdict $(MUTANT_DIR)/base/*.verdict; start=$$(date +%s); \
+	export MUTANT_DIR=$(MUTANT_DIR) VJOBS=$(VJOBS) SEED=$(SEED) TIMEOUT=$(TIMEOUT) \
+	  EQY_JOBS=$(EQY_JOBS) EQY_TIMEOUT=$(EQY_TIMEOUT) $(objcache); \
+	MAKEFLAGS= $(MAKE) --no-print-directory -k -j $(MUTANT_JOBS) BUILD=$(BUILD) MUTANTS='$(MUTANTS)' \
+	  mutant-rows; \
+	MUTANT_START=$$start dv/mutants/rows.sh tally $(MUTANTS); status=$$?; \
 	$(call record,mutants,$$status); exit $$status
+
+ifeq ($(MAKECMDGOALS),mutant-rows)
+MUTANT_ROWS := $(shell dv/mutants/rows.sh list $(MUTANTS))
+row_verdict  = $(MUTANT_DIR)/$(firstword $(subst :, ,$1)).verdict
+base_verdict = $(MUTANT_DIR)/base/$(subst /,-,$(lastword $(subst :, ,$1))).verdict
+mutant-rows: $(foreach r,$(MUTANT_ROWS),$(call row_verdict,$r))
+$(foreach r,$(MUTANT_ROWS),$(eval $(call row_verdict,$r): $(call base_verdict,$r)))
+endif
+
+$(MUTANT_DIR)/base/%.verdict: FORCE
+	@dv/mutants/row.sh base $(subst -,/,$*)
+
+$(MUTANT_DIR)/%.verdict: FORCE
+	@dv/mutants/row.sh $*
 
 # SUMMARY
 # Verdicts of the CI targets of the last make, in the order CI runs them
