@@ -98,7 +98,8 @@ if __name__ == "__main__":
     try:
         path, number = locate(row, {r["id"]: r for r in read_tsv(HERE / "lines.tsv")}.get(row_id))
     except LookupError as problem:
-        sys.exit(print("\t".join(problem.args)) or 3)
+        print("\t".join(problem.args))
+        sys.exit(3)
     lines = (copy / path).read_text().split("\n")
     (start, end), = old_spans(lines[number - 1], row["old"])
     lines[number - 1] = lines[number - 1][:start] + row["new"] + lines[number - 1][end:]
