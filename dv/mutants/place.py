@@ -6,7 +6,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 UNITS = "ingest store evseq align coinc pse expand project engine fit dedup egress csr".split()
-SUBMODULES = {"shifter": "align", "lane": "engine"}
+SUBMODULES = {"shifter": "align", "lane": "engine", "deal": "engine", "seed_table": "engine"}
 
 
 def unit_of(path):
