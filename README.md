@@ -29,7 +29,9 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
 - Double-buffered binned hit stores in ASAP7 SRAM and register-file macros,
   banked by bin parity. Each bank has C read copies written together by the
   fill stage, and each copy starts one chain and returns one hit per cycle
-  to its own readers, round-robin.
+  to its own readers, round-robin. A projection reader takes one hit of
+  each parity bank in a cycle, and an expand lane one hit a cycle in bin
+  order.
 - Two seeding engines (A on layers 1 to 3, B on layers 4 to 6) with
   logarithmic-shifter alignment, a programmable OR-AND road map of 64 entries
   for both charges, and four encoder lanes, each a halting priority sequence
@@ -38,8 +40,12 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
   closes the seed hit with its count. The items are dealt to P projection
   ways, up to P a cycle and the least loaded way first, each way with its
   own seed-parameter stage (lst_expand_par) and its own reader per layer.
+  The three layer searches of a way (lst_project_search) run on their own
+  and meet in item order, each reads only the occupied bins that its phi
+  window reaches, and each takes up to two hits a cycle.
   A seed hit is complete once all its items have left projection, and a
-  seed hit past 1,023 items ends its engine's prefix.
+  seed hit past 1,023 items ends its engine's prefix. Assertions hold a
+  lane to 40 roads behind its encoder and a way to 40 items.
 - A pipelined linearized fit with 64 coefficient sets in two banks, a
   chi-square cut, duplicate removal over three event buffers that restores
   seed and item order, and an output buffer of 384 rows.
@@ -94,7 +100,9 @@ machine, and the whole `.ci/run` was not run again with them.
 - `make test`: the top-level runs under `dv/tb` on the default build and
   under `dv/tb/<build>` on the others (tests top_minimal, top_no_fit,
   top_no_rz and top_no_dedup), whose builds start first, and the unit
-  testbenches under `dv/unit` (the engine on ten seeds). Each top-level case is generated at test
+  testbenches under `dv/unit` (the engine on ten seeds, and one projection
+  way alone in `project_way`, which checks the clipped read set of every
+  item and layer against its own reference). Each top-level case is generated at test
   time by the reference model in `dv/model` from a description in
   `dv/tests/cases`, and the model checks the observed words and counters
   after the run. Under backpressure an event may be missing from the output
@@ -117,18 +125,25 @@ machine, and the whole `.ci/run` was not run again with them.
   minutes of its own run. The real-lane way tasks start first.
 - `make mutants`: the one-line faults of `dv/mutants/table.tsv` (drawn)
   and `dv/mutants/placed.tsv` (placed by hand), each run against its test
-  on a copy of the tree. Each test is first built and run unchanged as the
-  row's baseline, with its runs side by side. A row's runs then go one at a
-  time in the order of the runs file and stop at the first that does not
-  pass. A failing run (an assertion, a mismatch or the testbench's
-  watchdog) kills the row, and a run that reaches the time limit fails it.
-  The build of a row recompiles only the generated C++ files that its
-  fault changes and takes the others from the baseline's entries in the
-  compiler cache. Rows of the slowest tests, and rows with a waiver, which
-  wait for eqy, start first. Each row prints the CPU seconds of its build,
-  runs and eqy. With the baseline in the cache, the builds of rows m09, m25
-  and p08 took 63, 89 and 56 s of CPU (`make mutants MUTANTS='m09 m25
-  p08'`), against 713 s for the full engine build of `make test`.
+  on a copy of `rtl/` and `dv/`. `dv/mutants/place.py` finds a row's line
+  and writes its fault into the copy, `dv/mutants/row.sh` runs one row or
+  one test's baseline, and `dv/mutants/rows.sh` orders the rows and sums up
+  their verdicts. The rows run in a make of their own, `MUTANT_JOBS` at a
+  time. A row starts once its test's baseline has passed: the test built
+  and run unchanged, with its runs side by side. A row's runs then go one
+  at a time in the order of the runs file and stop at the first that does
+  not pass. A failing run (an assertion, a mismatch or the testbench's
+  watchdog) kills the row, a run that reaches the time limit fails it, and
+  a run ended by SIGKILL gives no verdict and fails it. The build of a row
+  recompiles only the generated C++ files that its fault changes and takes
+  the others from the baseline's entries in the compiler cache. Rows with a
+  waiver, which wait for eqy, start first, then the rows of the tests with
+  the most source. Each row prints the CPU seconds of its build, runs and
+  eqy. After a cold evseq baseline of 500 s of build CPU, rows m05, m07 and
+  p12 took 29, 31 and 28 s (`make mutants MUTANTS='m05 m07 p12 csr'`).
+  `python3 dv/mutants/draw.py --add N` appends N rows drawn with shuf from
+  a byte stream fixed by the seed, keeping half of the live drawn rows in
+  control logic, and takes only lines that the runner finds again.
 - `make summary` prints the verdict of each of these targets.
 
 Outside CI:
