@@ -112,6 +112,30 @@ package lst_pkg;
       dedup_en: 1'b1
   };
 
+  // Gate-level test of the whole top: the minimal build's stages at sizes
+  // that a simulator can take as a netlist. The bins reach a projected hit
+  // at bin 50, the window holds map positions up to 31, and the candidate
+  // buffer holds the ten candidates of the test's largest event.
+  localparam lst_cfg_t CFG_NETLIST = '{
+      bin_count: 64,
+      road_count: 8,
+      window_size: 32,
+      hit_count: 8,
+      cand_count: 16,
+      eta_count: 4,
+      coef_w: 18,
+      lanes: 2,
+      road_fifo_depth: 2,
+      seed_fifo_depth: 2,
+      cand_fifo_depth: 2,
+      egress_rows: 16,
+      proj_ways: 1,
+      read_copies: {3'd1, 3'd1, 3'd1, 3'd1, 3'd1, 3'd1},
+      fit_en: 1'b0,
+      rz_en: 1'b0,
+      dedup_en: 1'b0
+  };
+
   // FIELD WIDTHS
   // Port structs are sized for the default build. Smaller builds use the
   // low part of each field, so every build shares one set of structs.
