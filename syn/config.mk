@@ -9,10 +9,14 @@ include $(LST_SYN)/units.mk
 
 export PLATFORM = asap7
 
-# top_minimal is the same top at CFG_MINIMAL through a wrapper.
+# top_minimal is the same top at CFG_MINIMAL through a wrapper, and
+# top_netlist the flat netlist of the gate-level test at CFG_NETLIST.
 LST_FULL_FILES = $(addprefix $(LST_RTL)/,$(filter-out $(LST_MACRO_MODELS),$(LST_FILES)))
 
-ifneq ($(filter top top_minimal,$(LST_UNIT)),)
+ifeq ($(LST_UNIT),top_netlist)
+export DESIGN_NAME   = lst_top_netlist
+export VERILOG_FILES = $(LST_FULL_FILES) $(LST_SYN)/lst_top_netlist.sv
+else ifneq ($(filter top top_minimal,$(LST_UNIT)),)
 ifeq ($(LST_UNIT),top)
 export DESIGN_NAME   = lst_top
 export VERILOG_FILES = $(LST_FULL_FILES)
