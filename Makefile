@@ -275,6 +275,9 @@ summary:
 # SYNTHESIS AND LAYOUT (outside CI)
 include syn/Makefile.inc
 
+# GATE-LEVEL TEST (outside CI)
+include dv/netlist/netlist.mk
+
 clean:
 	rm -rf $(BUILD)
 

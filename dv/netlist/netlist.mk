@@ -1,0 +1,154 @@
+# NETLIST TEST (outside CI)
+# The whole top at CFG_NETLIST is synthesized flat by the flow of syn/ and
+# then runs one top-level case in Verilator against the model, and a reset
+# from X in Icarus. The full-size netlist of make synth is too large to
+# simulate here.
+NETLIST_BUILD := $(abspath $(BUILD))/netlist
+NETLIST_SYN   := $(SYN_BUILD)/top_netlist
+NETLIST_V     := $(NETLIST_SYN)/results/asap7/lst_top_netlist/base/1_2_yosys.v
+NETLIST_STAT  := $(NETLIST_SYN)/reports/asap7/lst_top_netlist/base/synth_stat.txt
+NETLIST_CASE  := dv/tests/cases/netlist_seed_duplicates.json
+CELL_DIR      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+IVERILOG      ?= iverilog
+VVP           ?= vvp
+NETLIST_TIMEOUT ?= 7200
+
+# Icarus takes the platform's cell models as they are, and their UDP flops
+# start at X.
+CELLS_ICARUS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+MACRO_MODELS = $(addprefix rtl/,$(LST_MACRO_MODELS))
+
+# Every step records its verdict in the build folder, and the summary fails
+# on any step that failed or did not run
+NETLIST_STEPS := tools synth rtl flat gate xcheck
+
+.PHONY: netlist-test $(addprefix netlist-,$(NETLIST_STEPS))
+
+netlist-test:
+	@rm -rf $(NETLIST_BUILD)/status
+	-@$(MAKE) --no-print-directory netlist-tools netlist-synth
+	-@$(MAKE) --no-print-directory netlist-rtl
+	-@[ -f $(NETLIST_BUILD)/status/synth.PASS ] && $(MAKE) --no-print-directory netlist-flat
+	-@[ -f $(NETLIST_BUILD)/status/flat.PASS ] && $(MAKE) --no-print-directory netlist-gate
+	-@[ -f $(NETLIST_BUILD)/status/synth.PASS ] && $(MAKE) --no-print-directory netlist-xcheck
+	@pass=0; fail=0; \
+	for step in $(NETLIST_STEPS); do \
+	  if [ -f $(NETLIST_BUILD)/status/$$step.PASS ]; then verdict=PASS; pass=$$((pass + 1)); \
+	  else verdict=FAIL; fail=$$((fail + 1)); fi; \
+	  printf '%-5s %-7s %s\n' "$$verdict" "$$step" "$$(cat $(NETLIST_BUILD)/status/$$step.* 2>/dev/null)"; \
+	done; \
+	echo "netlist-test: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+netlist_pass = mkdir -p $(NETLIST_BUILD)/status; echo "$(2)" > $(NETLIST_BUILD)/status/$(1).PASS
+netlist_fail = mkdir -p $(NETLIST_BUILD)/status; echo "$(2)" > $(NETLIST_BUILD)/status/$(1).FAIL; echo "netlist $(1): $(2)"; exit 1
+
+# The cell models must leave every flop at X, so none may hold an initial
+netlist-tools:
+	@missing=; \
+	for tool in $(VERILATOR) $(YOSYS) $(IVERILOG) $(VVP) python3; do \
+	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
+	done; \
+	for file in $(CELLS_ICARUS); do \
+	  [ -f $$file ] || missing="$$missing $$file"; \
+	done; \
+	if [ -n "$$missing" ]; then $(call netlist_fail,tools,missing$$missing); fi; \
+	if grep -lw initial $(CELLS_ICARUS); then $(call netlist_fail,tools,a cell model above holds an initial block); fi; \
+	$(call netlist_pass,tools,$$($(IVERILOG) -V 2>&1 | head -1)$(comma) $$($(VERILATOR) --version))
+
+# SYNTHESIS
+# The flow runs whole each time, so the figures are those of this run
+netlist-synth:
+	@rm -rf $(NETLIST_SYN); mkdir -p $(NETLIST_SYN); \
+	start=$$(date +%s); \
+	TMPDIR=/tmp /usr/bin/time -f '%M' -o $(NETLIST_SYN)/peak_kb $(call orfs,top_netlist) synth \
+	  > $(NETLIST_SYN)/synth.log 2>&1 \
+	  || { $(call netlist_fail,synth,flow failed$(comma) see $(NETLIST_SYN)/synth.log); }; \
+	seconds=$$(( $$(date +%s) - start )); \
+	[ -s $(NETLIST_V) ] || { $(call netlist_fail,synth,no netlist at $(NETLIST_V)); }; \
+	cells=$$(awk '$$NF == "cells" { print $$1; exit }' $(NETLIST_STAT)); \
+	macros=$$(grep -cE '^\s*fake(ram|regfile)[0-9a-z_]+ ' $(NETLIST_V)); \
+	$(call netlist_pass,synth,CFG_NETLIST$(comma) $$cells cells$(comma) $$macros macros$(comma) \
+	  $$seconds s$(comma) peak $$(( $$(cat $(NETLIST_SYN)/peak_kb) / 1024 )) MB)
+
+comma := ,
+
+# TOP-LEVEL CASE
+# The case runs on the testbench of dv/tb with the model's check left to
+# netlist_case.py, which knows the sizes of CFG_NETLIST. The same case on the
+# RTL at CFG_NETLIST tells a netlist fault from a fault of the case.
+# Arguments: step, Verilator sources, extra Verilator options.
+define netlist_case
+	@out=$(NETLIST_BUILD)/$(1); rm -rf $$out; mkdir -p $$out; \
+	/usr/bin/time -f '%e %M' -o $$out/build.time env $(objcache) $(VERILATOR) --binary --timing --assert \
+	  --x-assign unique --x-initial unique -j $(VJOBS) -Mdir $$out/obj -o sim $(3) $(2) \
+	  --top-module tb_netlist > $$out/build.log 2>&1 \
+	  || { $(call netlist_fail,$(1),build failed$(comma) see $$out/build.log); }; \
+	PYTHONDONTWRITEBYTECODE=1 python3 dv/netlist/netlist_case.py gen $(NETLIST_CASE) $$out/case \
+	  > $$out/gen.log 2>&1 || { $(call netlist_fail,$(1),case not generated$(comma) see $$out/gen.log); }; \
+	(cd $$out && /usr/bin/time -f '%e %M' -o run.time timeout $(NETLIST_TIMEOUT) obj/sim +verilator+rand+reset+2 \
+	  +verilator+seed+$(SEED) +root=$(CURDIR) +case=$(NETLIST_CASE) +dir=case +check=0) \
+	  > $$out/run.log 2>&1; status=$$?; \
+	grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $$out/run.log && [ $$status -eq 0 ] \
+	  || { $(call netlist_fail,$(1),run failed$(comma) see $$out/run.log); }; \
+	PYTHONDONTWRITEBYTECODE=1 python3 dv/netlist/netlist_case.py check $(NETLIST_CASE) $$out/case \
+	  > $$out/check.log 2>&1 || { $(call netlist_fail,$(1),model check failed$(comma) see $$out/check.log); }; \
+	read build_s build_kb < $$out/build.time; read run_s run_kb < $$out/run.time; \
+	$(call netlist_pass,$(1),$$(tail -1 $$out/check.log) against the model$(comma) \
+	  build $$build_s s peak $$((build_kb / 1024)) MB$(comma) run $$run_s s peak $$((run_kb / 1024)) MB)
+endef
+
+netlist-rtl:
+	$(call netlist_case,rtl,-F dv/tb/files.f dv/netlist/tb_netlist.sv)
+
+# FLAT NETLIST FOR VERILATOR
+# Verilator spent over 25 minutes in its module inlining on the half a
+# million cell instances of the netlist without an end, so Yosys replaces
+# every cell by its function first. The combinational cells take theirs from
+# the platform's Liberty files of the corner that synthesis mapped to, and
+# the two flop types from our models in dv/netlist/cells, because their
+# platform models are UDPs. Nothing is optimized on the way.
+NETLIST_FLAT := $(NETLIST_BUILD)/flat/lst_top_netlist.v
+LIB_DIR      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_LIBS     = $(addprefix $(LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+FLAT_SCRIPT   = $(foreach lib,$(CELL_LIBS),read_liberty -overwrite $(lib);) \
+  read_verilog -sv $(MACRO_MODELS) $(wildcard dv/netlist/cells/*.v); \
+  read_verilog $(NETLIST_V); \
+  hierarchy -check -top lst_top_netlist; \
+  proc; \
+  flatten -wb; \
+  delete t:$$scopeinfo; \
+  opt_clean -purge; \
+  select -assert-none t:*_ASAP7_75t_R; \
+  write_verilog -noattr $(NETLIST_FLAT)
+
+netlist-flat:
+	@out=$(NETLIST_BUILD)/flat; rm -rf $$out; mkdir -p $$out; \
+	for lib in $(CELL_LIBS); do [ -f $$lib ] || { $(call netlist_fail,flat,no $$lib); }; done; \
+	TMPDIR=/tmp /usr/bin/time -f '%e %M' -o $$out/flat.time $(YOSYS) -q -l $$out/yosys.log \
+	  -p '$(FLAT_SCRIPT)' > $$out/yosys.out 2>&1 \
+	  || { $(call netlist_fail,flat,Yosys failed$(comma) see $$out/yosys.log); }; \
+	read seconds kb < $$out/flat.time; \
+	$(call netlist_pass,flat,cells replaced by their functions in $$seconds s$(comma) peak $$((kb / 1024)) MB)
+
+# The netlist is compiled at -O0, because gcc at the default -Os took over
+# three minutes for each of its 215 generated files and -O0 about 11 s.
+netlist-gate:
+	$(call netlist_case,gate,-F dv/netlist/files.f $(NETLIST_FLAT),-CFLAGS -O0)
+
+# RESET FROM X
+# Icarus keeps X and Z, and the UDP flops of the platform's models start at X
+netlist-xcheck:
+	@out=$(NETLIST_BUILD)/xcheck; rm -rf $$out; mkdir -p $$out; \
+	/usr/bin/time -f '%e %M' -o $$out/build.time $(IVERILOG) -g2012 -o $$out/sim.vvp -s tb_reset_x \
+	  dv/netlist/tb_reset_x.sv $(MACRO_MODELS) $(NETLIST_V) $(CELLS_ICARUS) > $$out/build.log 2>&1 \
+	  || { $(call netlist_fail,xcheck,build failed$(comma) see $$out/build.log); }; \
+	/usr/bin/time -f '%e %M' -o $$out/run.time $(VVP) -n $$out/sim.vvp > $$out/run.log 2>&1; \
+	grep -E '^(FAIL|INFO before)' $$out/run.log; \
+	grep -Eq '^reset X check: [1-9][0-9]* passed, 0 failed$$' $$out/run.log \
+	  || { $(call netlist_fail,xcheck,$$(grep '^reset X check' $$out/run.log || echo no verdict)$(comma) see $$out/run.log); }; \
+	read build_s build_kb < $$out/build.time; read run_s run_kb < $$out/run.time; \
+	$(call netlist_pass,xcheck,$$(grep '^reset X check' $$out/run.log)$(comma) \
+	  build $$build_s s peak $$((build_kb / 1024)) MB$(comma) run $$run_s s peak $$((run_kb / 1024)) MB)
