@@ -86,7 +86,7 @@ define netlist_case
 	  || { $(call netlist_fail,$(1),build failed$(comma) see $$out/build.log); }; \
 	PYTHONDONTWRITEBYTECODE=1 python3 dv/netlist/netlist_case.py gen $(NETLIST_CASE) $$out/case \
 	  > $$out/gen.log 2>&1 || { $(call netlist_fail,$(1),case not generated$(comma) see $$out/gen.log); }; \
-	(cd $$out && /usr/bin/time -f '%e %M' -o run.time timeout $(NETLIST_TIMEOUT) obj/sim +verilator+rand+reset+2 \
+	(cd $$out && timeout $(NETLIST_TIMEOUT) /usr/bin/time -f '%e %M' -o run.time obj/sim +verilator+rand+reset+2 \
 	  +verilator+seed+$(SEED) +root=$(CURDIR) +case=$(NETLIST_CASE) +dir=case +check=0) \
 	  > $$out/run.log 2>&1; status=$$?; \
 	grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $$out/run.log && [ $$status -eq 0 ] \
@@ -133,8 +133,9 @@ netlist-flat:
 	read seconds kb < $$out/flat.time; \
 	$(call netlist_pass,flat,cells replaced by their functions in $$seconds s$(comma) peak $$((kb / 1024)) MB)
 
-# The netlist is compiled at -O0, because gcc at the default -Os took over
-# three minutes for each of its 215 generated files and -O0 about 11 s.
+# The model of the netlist is compiled at -O0, because at the default -Os
+# gcc had not finished its first compilation unit after three minutes, and
+# at -O0 the whole compile took 135 s.
 netlist-gate:
 	$(call netlist_case,gate,-F dv/netlist/files.f $(NETLIST_FLAT),-CFLAGS -O0)
 

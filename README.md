@@ -149,9 +149,19 @@ Outside CI:
   are in the layout table under Results.
 - `make synth` synthesizes the full-size `lst_top` and reports cells, area
   and worst setup slack per unit. Both use `syn/`.
+- `make netlist-test` is the gate-level test. The full-size netlist is far
+  too large to simulate here, so the flow of `syn/` synthesizes the whole
+  `lst_top` flat at `CFG_NETLIST` (`syn/lst_top_netlist.sv`). Verilator
+  runs the case `netlist_seed_duplicates` on the RTL and on the netlist at
+  that size, and the model checks both runs (`dv/netlist/netlist_case.py`
+  gives it the build's sizes). Icarus then starts the netlist with every
+  flop at X and checks that every control output is known in each of the
+  first four cycles after the reset ends. The target fails when any step
+  fails or cannot run. See Gate-level test under Results.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible,
-Python 3 with NumPy, ccache, and the OpenROAD flow scripts for `syn/`.
+Python 3 with NumPy, ccache, the OpenROAD flow scripts for `syn/`, and
+Icarus Verilog 13 for `make netlist-test`.
 
 ## Results
 
@@ -368,6 +378,47 @@ completion prefix and lane dispatcher, the expand and projection
 multiplies, and the store's lookup port and read arbitration. The store's
 worst path runs from a projection job queue through the lookup port to a
 table macro's read address.
+
+Gate-level test (`make netlist-test`, outside CI). `CFG_NETLIST` keeps
+the stages of the minimal build (no fitter, R-z filter or duplicate
+removal) at 64 bins, 8 roads, a 32-bin window, 8 hits and 16 candidates,
+with two lanes, one projection way and one read copy per layer. These are
+the smallest sizes that hold the case: its projected hits lie in bin 50,
+its map positions reach 24 and its largest event has ten candidates. The
+fitter is left out because it took 300,400 cells in the full-size
+synthesis above, and its multipliers and coefficient sets do not shrink
+with the struct's sizes. The netlist still has 522,911 cells (84,146
+flops), because the seed-parameter and projection multipliers, the tables
+and the item buffers keep their widths at any size.
+
+The whole target took 34 minutes, and every step passed.
+
+| Step | Result | Wall time | Peak memory |
+|---|---|---|---|
+| Synthesis, flow of `syn/`, flat | 522,911 cells, 8 fakeregfile_128x64 macros, 74,739 um2 | 19 min 22 s | 2.1 GB |
+| Case on the RTL at `CFG_NETLIST`, Verilator | 4,424 testbench checks and 42 model checks passed | build 56 s (from the compiler cache), run 0.5 s | 0.5 GB (build) |
+| Cells replaced by their functions, Yosys | 1.01 million gates, 84,146 flops and the eight macro models in one module | 155 s | 6.1 GB |
+| Case on the netlist, Verilator | 4,424 testbench checks and 42 model checks passed | build 531 s, run 56 s | 5.9 GB (build) |
+| Reset from X, Icarus 13 | every control output known in cycles 1 to 4 | build 38 s, run 37 s | 5.4 GB (build) |
+
+We first gave Verilator the netlist with the platform's cell models. It
+had not finished its front end after 25 minutes and was stopped, with all
+of that time spent in the loop that weighs the inlining of the half a
+million cell instances. The target therefore has Yosys replace every
+cell by its function before Verilator reads the netlist. The combinational
+cells take theirs from the platform's Liberty files, and the two flop
+types from our models in `dv/netlist/cells`, because the platform models
+them as UDPs, which Verilator cannot read. The generated model (244 MB
+of C++) is compiled at -O0, because at the default -Os gcc had not
+finished its first compilation unit after three minutes, and at -O0 the
+whole compile took 135 s.
+
+The control outputs are the six `s_hit_tready`, `m_trk_tvalid`,
+`m_trk_tlast`, `pready` and `pslverr`, and the top has no interrupt.
+Icarus runs the netlist with the platform's own cell models, whose UDP
+flops start at X. Before the first clock edge 9 of the 10 control bits
+read X. With the reset left out, on a scratch copy of the bench,
+`m_trk_tvalid` and `m_trk_tlast` stay X and the check fails.
 
 Proofs (`make formal`), each at the `CFG_FORMAL` sizes (two lanes, 8
 candidates). The engine completion proofs and the way proofs on the real
