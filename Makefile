@@ -297,6 +297,9 @@ summary:
 # SYNTHESIS AND LAYOUT (outside CI)
 include syn/Makefile.inc
 
+# GATE-LEVEL TEST (outside CI)
+include dv/netlist/netlist.mk
+
 clean:
 	rm -rf $(BUILD)
 
