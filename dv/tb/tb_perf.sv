@@ -15,27 +15,26 @@ package tb_perf_pkg;
   // PROJECTION SPLIT
   // Each cycle of an engine's projection window, from the cycle after its
   // first item enters a way to its release, falls for each layer search of
-  // each way in exactly one class. The reader probe counts the cycles in
-  // which the search is ready for a response, the way probe all others, and
-  // the engine probe fails the run where a search's count is off its window.
-  //   hit      the search takes a response from its store reader
-  //   lookup   it waits for a response, and its reader has no request
-  //            dispatched and one ready that no lookup port granted
-  //   bank     it waits for a response whose chain is in progress at its
-  //            bank and was not granted this cycle
+  // each way in exactly one class, and the engine probe fails the run where
+  // a search's count is off its window. The search's own cycle flags come
+  // first (a hit taken, the result queue full, a read outstanding, no job).
+  //   hit      the search takes one or two hits from a store response
+  //   lookup   it waits for a response, and its reader has a request ready
+  //            that no lookup port granted, or has not taken its request
+  //   bank     it waits for a response, and a bank that the head request
+  //            still reads has no hit ready and asks without a grant
   //   flight   it waits on fixed latency: a request being issued or
-  //            dispatched, a granted lookup or bank read not yet back, or
-  //            its own compare stages finishing with nothing queued behind
-  //   sibling  its item cannot move on because of another layer: the join
-  //            lacks another layer's result while this layer's result queue
-  //            or the item queue to the join is full, or the way's next item
-  //            is held by another layer's full job queue
-  //   join     a result or candidate held by the output: one of those two
-  //            queues is full and the join lacks no other layer's result
-  //            (it takes one item a cycle, or its candidate waits)
-  //   empty    an item with no occupied bin in its span passes the search
-  //   no item  nothing for this layer in its queues or compare stages, and
-  //            no item held in front of them
+  //            dispatched, a granted lookup or bank read not yet back, a job
+  //            entering, or its own compare stages finishing with no job
+  //   sibling  the full result queue waits on another layer's result at the
+  //            join, or the search has no job because the item in front of
+  //            the job queues is held by another layer's full job queue or
+  //            by the full triplet queue
+  //   join     the full result queue waits on the join or the output, and
+  //            the join lacks no other layer's result
+  //   empty    the item entering the job queues has no bin on this layer
+  //   no item  no job, nothing in the compare stages, and no item held in
+  //            front of the job queues
   typedef enum int unsigned {
     SPLIT_HIT,
     SPLIT_LOOKUP,
@@ -78,6 +77,19 @@ package tb_perf_pkg;
     split[engine][proj_event[engine]][way][layer][kind]++;
   endfunction
 
+  // Hits that the searches took inside the windows, two for a two-hit response
+  longint unsigned split_hits[2][3];
+
+  function automatic void count_hits(input bit engine, input int unsigned layer,
+                                     input int unsigned hits);
+    if (!projecting[engine] || proj_event[engine] >= EVENTS) return;
+    split_hits[engine][layer] += 64'(hits);
+  endfunction
+
+  // Wait class of each projection reader in the current cycle, by the
+  // engine that projects through it, way and projection layer
+  split_t reader_wait[2][MAX_WAYS][3];
+
   // The split is printed on builds with more than one way, or with +perf_split=1
   function automatic bit split_printed(input int unsigned ways);
     return tb_top_pkg::arg_int("perf_split", ways > 1 ? 1 : 0) != 0;
@@ -118,6 +130,17 @@ package tb_perf_pkg;
       banks[single.hit.bin[0]] = 1'b1;
     end
     return banks;
+  endfunction
+
+  // Hits that one store response carries
+  function automatic int unsigned response_hits(input logic [RSP_MAX_W-1:0] word,
+                                                input int unsigned width);
+    if (width == $bits(lst_pkg::lst_rdpair_t)) begin
+      lst_pkg::lst_rdpair_t pair;
+      pair = lst_pkg::lst_rdpair_t'(word[$bits(lst_pkg::lst_rdpair_t)-1:0]);
+      return $countones(pair.valid);
+    end
+    return 1;
   endfunction
 
   // Index of a generate scope in an instance path, as in g_layer[j]
@@ -311,8 +334,13 @@ module tb_perf_evseq
       for (int i = 0; i < int'(event_count); i++) begin
         if (!events[i].due || !events[i].filled || !events[i].released[e]) continue;
         if (window_min < 0 || window_of(i) < window_min) window_min = window_of(i);
-        if (events[i].released_at[e] >= events[i].due_at) late++;
-        else if (margin_min < 0 || longint'(events[i].due_at - events[i].released_at[e]) < margin_min)
+        if (events[i].released_at[e] >= events[i].due_at) begin
+          late++;
+          $display(
+              "PERF engine %s: event (tag %0d) released %0d cycles after the k+2 header, start to release %0d cycles, window %0d cycles",
+              e == 0 ? "A" : "B", events[i].tag, events[i].released_at[e] - events[i].due_at,
+              events[i].released_at[e] - events[i].started_at, window_of(i));
+        end else if (margin_min < 0 || longint'(events[i].due_at - events[i].released_at[e]) < margin_min)
           margin_min = longint'(events[i].due_at - events[i].released_at[e]);
       end
 
@@ -756,6 +784,7 @@ module tb_perf_project
   longint unsigned triplets[WAYS];
   longint unsigned reads[3];
   longint unsigned responses[3];
+  longint unsigned carried[3];  // hits in those responses
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -766,6 +795,9 @@ module tb_perf_project
             reads[k] += 64'($countones(
                 tb_perf_pkg::response_banks(tb_perf_pkg::RSP_MAX_W'(rd_rsp[w][k]), RSP_W)
             ));
+            carried[k] += 64'(tb_perf_pkg::response_hits(
+                tb_perf_pkg::RSP_MAX_W'(rd_rsp[w][k]), RSP_W
+            ));
             responses[k]++;
           end
         end
@@ -773,21 +805,26 @@ module tb_perf_project
     end
   end
 
-  // The split's hit class, counted at the readers, must hold every response
-  // that the ways took
+  // The split's hit class must hold every response that the ways took, and
+  // the hits that the searches counted every hit that those responses carried
   always @(tb_perf_pkg::report) begin
     if (!tb_perf_pkg::split_lost[ENGINE]) begin
       for (int k = 0; k < 3; k++) begin
-        longint unsigned split_hits;
-        split_hits = 0;
+        longint unsigned hit_cycles;
+        hit_cycles = 0;
         for (int i = 0; i < int'(tb_perf_pkg::EVENTS); i++) begin
           for (int w = 0; w < int'(WAYS) && w < int'(tb_perf_pkg::MAX_WAYS); w++) begin
-            split_hits += 64'(tb_perf_pkg::split[ENGINE][i][w][k][tb_perf_pkg::SPLIT_HIT]);
+            hit_cycles += 64'(tb_perf_pkg::split[ENGINE][i][w][k][tb_perf_pkg::SPLIT_HIT]);
           end
         end
-        if (split_hits != responses[k]) begin
+        if (hit_cycles != responses[k]) begin
           $error("projection split: engine %s layer %0d has %0d hit cycles for %0d responses",
-                 ENGINE ? "B" : "A", FIRST_LAYER + k, split_hits, responses[k]);
+                 ENGINE ? "B" : "A", FIRST_LAYER + k, hit_cycles, responses[k]);
+        end
+        if (tb_perf_pkg::split_hits[ENGINE][k] != carried[k]) begin
+          $error("projection split: engine %s layer %0d took %0d hits of %0d in its responses",
+                 ENGINE ? "B" : "A", FIRST_LAYER + k, tb_perf_pkg::split_hits[ENGINE][k],
+                 carried[k]);
         end
       end
     end
@@ -816,37 +853,37 @@ module tb_perf_project
 endmodule
 
 // PROJECTION WAY
-// Classes of the cycles in which a layer search is not ready for a response.
-// Each input is one bit per layer search, projection layers ascending, and
-// the bind at the end of the file is the only place that reads the way.
+// Classes of every cycle of each layer search, from its own cycle flags. A
+// search that waits on a read takes the class that its store reader left in
+// the package half a cycle earlier. The bind at the end of the file is the
+// only place that reads the way.
 module tb_perf_way
   import lst_pkg::*;
 #(
     parameter bit ENGINE = 1'b0
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [2:0] rsp_ready,       // ready for a response, the reader probe counts it
-    input logic [2:0] empty_pass,      // an item with no bin to read passes the search
-    input logic [2:0] result_room,     // the result queue takes a result
-    input logic [2:0] responses,       // reads outstanding or queued for their responses
-    input logic [2:0] compare_first,   // a hit or item end in the first compare stage
-    input logic [2:0] compare_second,  // the same in the second
-    input logic [2:0] result_missing,  // the join's next item lacks this layer's result
-    input logic       output_held,     // the join's candidate waits on the output
-    input logic [2:0] queued,          // work in the job queue
-    input logic       item_held,       // the way's next item waits at the job queues
-    input logic [2:0] job_full,        // job queue full
-    input logic       join_full        // the item queue to the join is full
+    input logic            clk,
+    input logic            rst_n,
+    input logic [2:0][1:0] hits_taken,      // hits taken from a response this cycle
+    input logic [2:0]      result_held,     // the full result queue holds the search
+    input logic [2:0]      read_wait,       // a read issued or in flight, no hit
+    input logic [2:0]      req_held,        // a read offered and not accepted
+    input logic [2:0]      comparing,       // a hit or job end in the compare stages
+    input logic [2:0]      result_missing,  // the join's head triplet lacks this layer's result
+    input logic            output_held,     // the join's candidate waits on the output
+    input logic            item_valid,      // an item waits in front of the job queues
+    input logic            item_push,       // and enters them
+    input logic [2:0]      item_search,     // it has bins to read on the layer
+    input logic [2:0]      search_ready,    // the layer's job queue has room
+    input logic            triplet_room     // the triplet queue has room
 );
 
   int unsigned way;
 
   initial way = tb_perf_pkg::path_index($sformatf("%m"), "g_way[");
 
-  // An item or result held by the join belongs to a sibling where another
-  // layer's result is missing, to this layer's own latency where only its
-  // own is, and to the join or output otherwise
+  // A result held by the join belongs to a sibling where another layer's
+  // result is missing, and to the join or output otherwise
   function automatic tb_perf_pkg::split_t at_join(input int k);
     for (int j = 0; j < 3; j++) begin
       if (j != k && result_missing[j]) return tb_perf_pkg::SPLIT_SIBLING;
@@ -855,29 +892,33 @@ module tb_perf_way
     return tb_perf_pkg::SPLIT_JOIN;
   endfunction
 
-  // Work that the full result queue holds: reads, or the compare stages
-  function automatic bit result_held(input int k);
-    return !result_room[k] && (responses[k] || compare_first[k] || compare_second[k]);
+  // The item in front of the job queues cannot enter because of another
+  // layer's full job queue or the full triplet queue
+  function automatic bit held_by_sibling(input int k);
+    if (!item_valid || item_push) return 1'b0;
+    if (!triplet_room) return 1'b1;
+    for (int j = 0; j < 3; j++) begin
+      if (j != k && item_search[j] && !search_ready[j]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic tb_perf_pkg::split_t classify(input int k);
-    if (empty_pass[k]) return tb_perf_pkg::SPLIT_EMPTY;
-    if (result_held(k)) return at_join(k);
-    if (queued[k]) return tb_perf_pkg::SPLIT_FLIGHT;
-    if (item_held) begin
-      for (int j = 0; j < 3; j++) begin
-        if (j != k && job_full[j]) return tb_perf_pkg::SPLIT_SIBLING;
-      end
-      if (join_full) return at_join(k);
-    end
-    if (compare_first[k] || compare_second[k]) return tb_perf_pkg::SPLIT_FLIGHT;
+    if (hits_taken[k] != '0) return tb_perf_pkg::SPLIT_HIT;
+    if (result_held[k]) return at_join(k);
+    if (read_wait[k]) return tb_perf_pkg::reader_wait[ENGINE][way][k];
+    if (req_held[k]) return tb_perf_pkg::SPLIT_LOOKUP;
+    if (item_push && !item_search[k]) return tb_perf_pkg::SPLIT_EMPTY;
+    if (held_by_sibling(k)) return tb_perf_pkg::SPLIT_SIBLING;
+    if (item_push || comparing[k]) return tb_perf_pkg::SPLIT_FLIGHT;
     return tb_perf_pkg::SPLIT_IDLE;
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int k = 0; k < 3; k++) begin
-        if (!rsp_ready[k]) tb_perf_pkg::count_split(ENGINE, way, k, classify(k));
+        tb_perf_pkg::count_split(ENGINE, way, k, classify(k));
+        tb_perf_pkg::count_hits(ENGINE, k, 32'(hits_taken[k]));
       end
     end
   end
@@ -885,27 +926,40 @@ module tb_perf_way
 endmodule
 
 // STORE READER
-// Classes of the cycles in which a projection reader's consumer is ready for
-// a response. Reader r of layer j is projection way r - LANE_READERS of the
-// other engine, with LANE_READERS as in lst_top.
+// Why a projection reader's search waits for a response, written at the
+// falling edge so that the way probe reads the same cycle at the rising
+// edge. Reader r of layer j is projection way r - LANE_READERS of the other
+// engine, with LANE_READERS as in lst_top. The banks of the head request
+// whose chain has ended are followed here from the responses.
 module tb_perf_reader
   import lst_pkg::*;
 #(
-    parameter int unsigned LANES = 1
+    parameter int unsigned LANES = 1,
+    parameter bit          PAIR  = 1'b0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rsp_valid,
-    input logic rsp_ready,
-    input logic dispatched,   // the request at the head of the responses has its lookup
-    input logic bank_waits,   // its chain on the bank being drained asks and has no grant
-    input logic lookup_waits  // a request is ready and has no lookup grant
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       rsp_valid,
+    input logic       rsp_ready,
+    input logic [1:0] rsp_banks,    // banks whose hit the response carries
+    input logic       rsp_last,
+    input logic [1:0] data_last,    // the word of each bank ends its chain
+    input logic       dispatched,   // the head request has its lookup
+    input logic       first_bank,   // bank of the head request's first bin
+    input logic       two_bins,
+    input logic [1:0] data_valid,
+    input logic [1:0] bank_req,
+    input logic [1:0] grant,
+    input logic       lookup_waits  // a request is ready and has no lookup grant
 );
 
   int unsigned layer;
   int unsigned reader;
   int unsigned lane_readers;
   bit engine;
+  logic [1:0] bank_done;
+  logic [1:0] open_banks;
 
   initial begin
     layer = tb_perf_pkg::path_index($sformatf("%m"), "g_layer[");
@@ -914,14 +968,30 @@ module tb_perf_reader
     engine = (layer < 3);
   end
 
-  always @(posedge clk) begin
-    if (rst_n && reader >= lane_readers && rsp_ready) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || flush) begin
+      bank_done = '0;
+    end else if (rsp_valid && rsp_ready) begin
+      bank_done = rsp_last ? '0 : (bank_done | (rsp_banks & data_last));
+    end
+  end
+
+  // A bank waits where the head request still reads it, no hit of it is
+  // ready, and its chain asks for a read without a grant
+  always @(negedge clk) begin
+    if (PAIR && rst_n && reader >= lane_readers && reader - lane_readers < tb_perf_pkg::MAX_WAYS)
+    begin
       tb_perf_pkg::split_t kind;
-      if (rsp_valid) kind = tb_perf_pkg::SPLIT_HIT;
-      else if (dispatched) kind = bank_waits ? tb_perf_pkg::SPLIT_BANK : tb_perf_pkg::SPLIT_FLIGHT;
-      else if (lookup_waits) kind = tb_perf_pkg::SPLIT_LOOKUP;
-      else kind = tb_perf_pkg::SPLIT_FLIGHT;
-      tb_perf_pkg::count_split(engine, reader - lane_readers, layer % 3, kind);
+      open_banks = {two_bins || first_bank, two_bins || !first_bank} & ~bank_done;
+      if (dispatched) begin
+        kind = ((open_banks & ~data_valid & bank_req & ~grant) != '0) ? tb_perf_pkg::SPLIT_BANK
+            : tb_perf_pkg::SPLIT_FLIGHT;
+      end else if (lookup_waits) begin
+        kind = tb_perf_pkg::SPLIT_LOOKUP;
+      end else begin
+        kind = tb_perf_pkg::SPLIT_FLIGHT;
+      end
+      tb_perf_pkg::reader_wait[engine][reader-lane_readers][layer%3] = kind;
     end
   end
 
@@ -1044,6 +1114,31 @@ module tb_perf_store
 
 endmodule
 
+// EGRESS
+// Peak fill of the output buffer, in rows of one track (or header or trailer)
+module tb_perf_egress
+  import lst_pkg::*;
+#(
+    parameter int unsigned ROWS = 1,
+    parameter int unsigned UW   = 1
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [UW-1:0] used
+);
+
+  int unsigned peak;
+
+  always @(posedge clk) begin
+    if (rst_n && 32'(used) > peak) peak = 32'(used);
+  end
+
+  always @(tb_perf_pkg::report) begin
+    $display("PERF egress: peak fill %0d of %0d rows", peak, ROWS);
+  end
+
+endmodule
+
 bind lst_evseq tb_perf_evseq u_perf (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -1117,43 +1212,72 @@ bind lst_store tb_perf_store #(
     .rd_rsp      (rd_rsp)
 );
 
+bind lst_egress tb_perf_egress #(
+    .ROWS(ROWS),
+    .UW  (UW)
+) u_perf (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .used (used)
+);
+
 // Projection split. These two binds are the probe's only reads of the way
-// and the store reader, one group per class.
+// and the store reader.
 bind lst_project_way tb_perf_way #(
     .ENGINE(ENGINE)
 ) u_perf (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    // hit, lookup, bank and the reader's flight, classed by the reader probe
-    .rsp_ready     (rd_rsp_ready),
-    // empty
-    .empty_pass    ({g_layer[2].take_empty, g_layer[1].take_empty, g_layer[0].take_empty}),
-    // held at the join: sibling, join or flight
-    .result_room   ({g_layer[2].pipe_en, g_layer[1].pipe_en, g_layer[0].pipe_en}),
-    .responses     ({g_layer[2].track_valid, g_layer[1].track_valid, g_layer[0].track_valid}),
-    .compare_first ({g_layer[2].c1_valid, g_layer[1].c1_valid, g_layer[0].c1_valid}),
-    .compare_second({g_layer[2].c2_valid, g_layer[1].c2_valid, g_layer[0].c2_valid}),
-    .result_missing(~result_valid),
-    .output_held   (cand_valid && !out_ready),
-    // flight on the request side, and in the compare stages as above
-    .queued        ({g_layer[2].job_q_valid, g_layer[1].job_q_valid, g_layer[0].job_q_valid}),
-    // item held in front of the job queues: sibling, or the join as above
-    .item_held     (job_valid && !job_push),
-    .job_full      (~job_q_in_ready),
-    .join_full     (!trip_q_in_ready)
+    .clk(clk),
+    .rst_n(rst_n),
+    // cycle flags of the searches
+    .hits_taken({
+      g_layer[2].u_search.hits_taken, g_layer[1].u_search.hits_taken, g_layer[0].u_search.hits_taken
+    }),
+    .result_held({
+      g_layer[2].u_search.result_held,
+      g_layer[1].u_search.result_held,
+      g_layer[0].u_search.result_held
+    }),
+    .read_wait({
+      g_layer[2].u_search.read_wait, g_layer[1].u_search.read_wait, g_layer[0].u_search.read_wait
+    }),
+    .req_held({
+      g_layer[2].u_search.req_held, g_layer[1].u_search.req_held, g_layer[0].u_search.req_held
+    }),
+    .comparing({
+      g_layer[2].u_search.c1_valid || g_layer[2].u_search.c2_valid || g_layer[2].u_search.c3_valid,
+      g_layer[1].u_search.c1_valid || g_layer[1].u_search.c2_valid || g_layer[1].u_search.c3_valid,
+      g_layer[0].u_search.c1_valid || g_layer[0].u_search.c2_valid || g_layer[0].u_search.c3_valid
+    }),
+    // join: sibling, join or flight
+    .result_missing(join_wait),
+    .output_held(cand_held),
+    // in front of the job queues: empty, sibling or flight
+    .item_valid(job_valid),
+    .item_push(job_push),
+    .item_search(job_search),
+    .search_ready(search_in_ready),
+    .triplet_room(trip_q_in_ready)
 );
 
 bind lst_store_reader tb_perf_reader #(
-    .LANES(CFG.lanes)
+    .LANES(CFG.lanes),
+    .PAIR (PAIR)
 ) u_perf (
     .clk         (clk),
     .rst_n       (rst_n),
-    // hit
+    .flush       (flush),
     .rsp_valid   (rsp_valid),
     .rsp_ready   (rsp_ready),
+    .rsp_banks   (rsp.valid),
+    .rsp_last    (rsp.last),
+    .data_last   ({data_out[1].chain_last, data_out[0].chain_last}),
     // bank, else flight
     .dispatched  (seg_valid),
-    .bank_waits  (bank_req[out_bank] && !grant[out_bank]),
+    .first_bank  (seg_out.first_bank),
+    .two_bins    (seg_out.two_bins),
+    .data_valid  (data_valid),
+    .bank_req    (bank_req),
+    .grant       (grant),
     // lookup, else flight
     .lookup_waits(ready && !lookup_grant)
 );
