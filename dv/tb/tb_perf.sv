@@ -1232,11 +1232,8 @@ bind lst_project_way tb_perf_way #(
     .hits_taken({
       g_layer[2].u_search.hits_taken, g_layer[1].u_search.hits_taken, g_layer[0].u_search.hits_taken
     }),
-    .result_held({
-      g_layer[2].u_search.result_held,
-      g_layer[1].u_search.result_held,
-      g_layer[0].u_search.result_held
-    }),
+    // A search's results have their own slots, so they never hold it
+    .result_held(3'b000),
     .read_wait({
       g_layer[2].u_search.read_wait, g_layer[1].u_search.read_wait, g_layer[0].u_search.read_wait
     }),
