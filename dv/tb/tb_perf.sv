@@ -17,7 +17,7 @@ package tb_perf_pkg;
   // first item enters a way to its release, falls for each layer search of
   // each way in exactly one class, and the engine probe fails the run where
   // a search's count is off its window. The search's own cycle flags come
-  // first (a hit taken, the result queue full, a read outstanding, no job).
+  // first (a hit taken, a read outstanding, a read not accepted, no job).
   //   hit      the search takes one or two hits from a store response
   //   lookup   it waits for a response, and its reader has a request ready
   //            that no lookup port granted, or has not taken its request
@@ -26,12 +26,13 @@ package tb_perf_pkg;
   //   flight   it waits on fixed latency: a request being issued or
   //            dispatched, a granted lookup or bank read not yet back, a job
   //            entering, or its own compare stages finishing with no job
-  //   sibling  the full result queue waits on another layer's result at the
-  //            join, or the search has no job because the item in front of
-  //            the job queues is held by another layer's full job queue or
-  //            by the full triplet queue
-  //   join     the full result queue waits on the join or the output, and
-  //            the join lacks no other layer's result
+  //   sibling  it has no job because the item in front of the job queues
+  //            is held by another layer's full job slots or by the full
+  //            triplet queue, or its own slots are full of results that the
+  //            join cannot take for lack of another layer's result
+  //   join     its own full slots hold the item out, and the join lacks no
+  //            other layer's result (it takes one item a cycle, or its
+  //            candidate waits on the output)
   //   empty    the item entering the job queues has no bin on this layer
   //   no item  no job, nothing in the compare stages, and no item held in
   //            front of the job queues
@@ -865,7 +866,6 @@ module tb_perf_way
     input logic            clk,
     input logic            rst_n,
     input logic [2:0][1:0] hits_taken,      // hits taken from a response this cycle
-    input logic [2:0]      result_held,     // the full result queue holds the search
     input logic [2:0]      read_wait,       // a read issued or in flight, no hit
     input logic [2:0]      req_held,        // a read offered and not accepted
     input logic [2:0]      comparing,       // a hit or job end in the compare stages
@@ -874,7 +874,7 @@ module tb_perf_way
     input logic            item_valid,      // an item waits in front of the job queues
     input logic            item_push,       // and enters them
     input logic [2:0]      item_search,     // it has bins to read on the layer
-    input logic [2:0]      search_ready,    // the layer's job queue has room
+    input logic [2:0]      search_ready,    // the layer's job slots have room
     input logic            triplet_room     // the triplet queue has room
 );
 
@@ -882,7 +882,7 @@ module tb_perf_way
 
   initial way = tb_perf_pkg::path_index($sformatf("%m"), "g_way[");
 
-  // A result held by the join belongs to a sibling where another layer's
+  // Results held for the join belong to a sibling where another layer's
   // result is missing, and to the join or output otherwise
   function automatic tb_perf_pkg::split_t at_join(input int k);
     for (int j = 0; j < 3; j++) begin
@@ -893,9 +893,8 @@ module tb_perf_way
   endfunction
 
   // The item in front of the job queues cannot enter because of another
-  // layer's full job queue or the full triplet queue
+  // layer's full job slots or the full triplet queue
   function automatic bit held_by_sibling(input int k);
-    if (!item_valid || item_push) return 1'b0;
     if (!triplet_room) return 1'b1;
     for (int j = 0; j < 3; j++) begin
       if (j != k && item_search[j] && !search_ready[j]) return 1'b1;
@@ -903,13 +902,17 @@ module tb_perf_way
     return 1'b0;
   endfunction
 
+  // A search whose slots are all taken keeps the next item out and waits
+  // on the join to take its results
   function automatic tb_perf_pkg::split_t classify(input int k);
     if (hits_taken[k] != '0) return tb_perf_pkg::SPLIT_HIT;
-    if (result_held[k]) return at_join(k);
     if (read_wait[k]) return tb_perf_pkg::reader_wait[ENGINE][way][k];
     if (req_held[k]) return tb_perf_pkg::SPLIT_LOOKUP;
     if (item_push && !item_search[k]) return tb_perf_pkg::SPLIT_EMPTY;
-    if (held_by_sibling(k)) return tb_perf_pkg::SPLIT_SIBLING;
+    if (item_valid && !item_push) begin
+      if (item_search[k] && !search_ready[k]) return at_join(k);
+      if (held_by_sibling(k)) return tb_perf_pkg::SPLIT_SIBLING;
+    end
     if (item_push || comparing[k]) return tb_perf_pkg::SPLIT_FLIGHT;
     return tb_perf_pkg::SPLIT_IDLE;
   endfunction
@@ -1231,11 +1234,6 @@ bind lst_project_way tb_perf_way #(
     // cycle flags of the searches
     .hits_taken({
       g_layer[2].u_search.hits_taken, g_layer[1].u_search.hits_taken, g_layer[0].u_search.hits_taken
-    }),
-    .result_held({
-      g_layer[2].u_search.result_held,
-      g_layer[1].u_search.result_held,
-      g_layer[0].u_search.result_held
     }),
     .read_wait({
       g_layer[2].u_search.read_wait, g_layer[1].u_search.read_wait, g_layer[0].u_search.read_wait
