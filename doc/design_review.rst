@@ -343,11 +343,10 @@ only, is named too.
        print the reads per projected triplet and layer.
      - ``make test``: top_minimal/sample_2000 and
        top_minimal/sample_2000_spread.
-     - Failing, 31 and 260 of 2,000 events cut (top_minimal/sample_2000,
-       top_minimal/sample_2000_spread). top_minimal/curved_10,
-       top_minimal/sample_200 and the same two runs of the build without
-       the R-z filter, which has the same load, fail on cut events too.
-       Each is listed under its own name.
+     - Passing in ``make test``. With the layer searches of R25 to R28 no
+       event is cut at six ways and three copies. The least margin in the
+       spread run is 3 cycles against 16 aimed at, listed as
+       perf/minimal-margin.
    * - R19. The seed-parameter stage does not shrink at the layout size, and
        a projection with several ways or a store with more readers grows
        past what a 24 GB machine can place.
@@ -411,9 +410,9 @@ only, is named too.
      - ``make test``: top_minimal/sample_2000 and
        top_minimal/sample_2000_spread with the longest start to release
        beside the window.
-     - Failing and listed (top_minimal/sample_2000,
-       top_minimal/sample_2000_spread). With six ways and three copies the
-       runs cut 3 and 14 of 2,000 events, against 31 and 260 before.
+     - Passing in ``make test`` since the layer searches of R25 to R28
+       (3 and 14 of 2,000 events cut with the dealt items alone, 31 and
+       260 before the deal). The margin is listed as perf/minimal-margin.
    * - R23. Without the fitter and the R-z filter only the minimum-hit check
        removes items, so at a low minimum an event could pass the
        128-candidate buffer and one candidate a cycle into the back end.
@@ -423,7 +422,7 @@ only, is named too.
      - ``make test``: top_minimal/sample_2000 and
        top_minimal/sample_2000_spread.
      - Passing as a figure: mean 38.6 and at most 56 candidates an event
-       against 128 places. The runs fail on their cut events (R22).
+       against 128 places, and both runs pass.
    * - R24. All 128 roads firing on a crowded bin give far more than 255
        items. An 8-bit count would wrap and complete the seed hit early, and
        the last event of a burst is never cut, so time does not bound it.
@@ -448,8 +447,8 @@ only, is named too.
        4's shift from 3 to 2 binds to the event behind a heavy one, whose
        header arrives 40 cycles after the heavy event is filled, while its
        layer 4 reads need at least 448 cycles, against the model).
-     - Open, not yet run on the decoupled way. Run alone on the way
-       before this change, it passes.
+     - Passing in ``make test``, on the way before this change and on
+       the decoupled way.
    * - R26. With ``phi_low`` 1000, shift 3, ``phi_pred`` 1010, ``win_phi``
        20 and range 2, a 9-bit unsigned low bound (990 - 1000) wraps to
        bin 510. The span 510 to 3 is empty, and the hit at strip 1004 (bin
@@ -464,7 +463,7 @@ only, is named too.
        prediction outside 16 bits, against the model), top/edge_roads.
        The model's own tests (``dv/model/test_lst_model.py``, outside
        make) check the span at both edges and out of reach.
-     - Open.
+     - Passing in ``make test``.
    * - R27. Without the fitter, the R-z filter and duplicate removal every
        candidate is a track. Egress sends 3n + 2 words for n tracks, so
        above about 71 tracks an event on average its buffer fills and
@@ -477,9 +476,9 @@ only, is named too.
      - ``make test``: top_minimal/sample_2000 and
        top_minimal/sample_2000_spread (no truncation, with both figures
        printed).
-     - Open. Before this change the runs printed a mean of 38.6 and a
-       maximum of 56 candidates and failed on cut events
-       (top_minimal/sample_2000, top_minimal/sample_2000_spread).
+     - Passing in ``make test``: no cut or truncation in either run, a
+       mean of 38.6 and a maximum of 56 candidates, and at most 39 egress
+       rows filled.
    * - R28. Job and result queues per layer and a second hit path per layer
        add an estimated 15,000 to 20,000 cells to a way of 45,000, near the
        about 60,000 cells that one layout run fits in 24 GB.
@@ -490,4 +489,7 @@ only, is named too.
      - ``make synth-unit-project_way`` and the projection layout runs
        (``make pnr-unit-project_way``, ``make pnr-unit-project``), outside
        CI.
-     - Open. Before this change synth-unit-project_way gave 45,253 cells.
+     - Open. synth-unit-project_way gave 45,034 cells before the change
+       and 58,647 after it, with 12 shared job and result slots per
+       search (separate queues gave 63,790). The way is past 55,000 cells,
+       and neither the split layout nor the projection layouts have run.

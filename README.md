@@ -219,54 +219,106 @@ four, lanes waited for a slot on heavy events and the slowest event took
 186 cycles from start to release.
 
 Minimal build (no fitter, R-z filter or duplicate removal). Without the
-R-z filter every triplet is projected, up to 280 an event on engine A. A
-projected triplet takes about 2.9 cycles of a way, because a way's reader
-returns one hit a cycle and a triplet reads about 1.3 to 2.1 hits per
-layer. Each lane numbers its items, the merge deals them to the six ways
-one by one, and each way's share of engine A's triplets runs from 0.19
-(way 0) to 0.14 (way 5), because ties go to the lower way. The build still
-misses the period target, as the known-issues list says.
+R-z filter every triplet is projected, up to 280 an event on engine A. Each
+lane numbers its items, and the merge deals them to the six ways one by
+one. In a way the three layer searches run on their own, read only the
+occupied bins that the phi window reaches and take a hit of each parity
+bank in a cycle, so a projected triplet now reads about 1.07, 0.95 and 0.87
+hits on layers 4, 5 and 6 (1.92, 1.54 and 1.33 before the clip) and no
+layer waits on its slowest sibling for every item.
 
 | Figure (`make test`) | Target | top_minimal/sample_2000 | top_minimal/sample_2000_spread |
 |---|---|---|---|
-| Events cut | none | 3 of 2,000 | 14 of 2,000 |
-| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 100% (36,861 of 36,861) | 99.995% |
-| Fake rate | printed | 0.0028 | 0.0027 |
+| Events cut | none | 0 of 2,000 | 0 of 2,000 |
+| Generated tracks inside the map, crossing all six layers, reported | at least 97% | 100% (36,861 of 36,861) | 100% |
+| Fake rate | printed | 0.0028 | 0.0028 |
 | Loop rate, engine A / B | at least 0.95 | 0.994 / 1.000 | 0.994 / 1.000 |
-| Start to release, mean / max, engine A | | 136.0 / 308 cycles | 135.8 / 219 cycles |
-| Start to release, mean / max, engine B | | 121.9 / 214 cycles | 121.9 / 215 cycles |
-| Narrowest window, least margin to the k+2 header, A / B | | 300, 12 / 86 cycles | 209, 1 / 3 cycles |
+| Start to release, mean / max, engine A | | 122.7 / 210 cycles | 122.7 / 210 cycles |
+| Start to release, mean / max, engine B | | 115.5 / 192 cycles | 115.5 / 192 cycles |
+| Narrowest window, least margin to the k+2 header, A / B | 16 cycles aimed at | 300, 91 / 108 cycles | 209, 3 / 17 cycles, and one event of A released 1 cycle after the header |
 | Candidates per event after the minimum-hit check, mean / max | at most 128 | 38.6 / 56 | 38.6 / 56 |
-| Reads per projected triplet, engine A (layers 4, 5, 6) | | 1.92, 1.54, 1.33 | same |
+| Egress buffer peak fill | at most 384 rows | 39 rows | 39 rows |
+| Reads per projected triplet, engine A (layers 4, 5, 6) | | 1.074, 0.948, 0.865 | same |
+| Reads per projected triplet, engine B (layers 1, 2, 3) | | 1.239, 1.260, 1.432 | same |
 
-Every cut event matches the model under its trailer's prefixes. The
-slowest event of engine A (tag 123) spends 64 cycles in the loop, 123 in
-the lanes after the loop and 121 in projection and drain. The busiest copy
-is copy 0 of layer 4, at 0.445 / 0.438 of the processing cycles (even /
-odd bins) in the spread run.
+The model computes the same reads per projected triplet from the
+specification's read set, and the runs print both. The margin is counted
+at the ports, from the release to the first header of event k+2 on any
+link. Ingest takes a header a few cycles after the port, so a release up
+to 2 cycles after the port header was never cut in the sizing runs and
+one 6 cycles after it always was. Event tag 20 of engine A in the spread
+run is released 1 cycle after it and is not cut.
+
+The top-level probe (`dv/tb/tb_perf.sv`) puts every cycle of every layer
+search of every way, from the first item that enters a way to the
+release, in one class: a hit taken, a wait for a lookup port, for a bank,
+for fixed latency (flight), for a sibling layer, at the join or output,
+an item with no bin on the layer, or no item. It fails the run where the
+classes do not add up or the hits taken differ from the hits the store
+returned. For the slowest events of the spread run (cycles summed over
+six ways):
+
+| Event | Design | Start to release (loop, lanes after the loop, projection and drain) | Layer 4 (B: 1) hit / bank / flight / sibling | Layer 5 (B: 2) | Layer 6 (B: 3) |
+|---|---|---|---|---|---|
+| A tag 123 | before, cut | 219 (64, 123, 32) | 612 / 344 / 66 / 0 | 537 / 51 / 55 / 306 | 382 / 1 / 65 / 475 |
+| A tag 123 | now | 210 (64, 63, 83) | 513 / 285 / 97 / 0 | 455 / 106 / 187 / 51 | 297 / 0 / 370 / 73 |
+| A tag 20 | now | 209 (56, 51, 102) | 454 / 326 / 103 / 0 | 284 / 0 / 251 / 89 | 238 / 0 / 362 / 84 |
+| B tag 213 | before, cut | 215 | 429 / 139 / 130 / 79 | 295 / 0 / 230 / 194 | 518 / 335 / 68 / 1 |
+| B tag 213 | now | 192 (55, 49, 88) | 234 / 100 / 203 / 0 | 180 / 0 / 326 / 48 | 412 / 265 / 93 / 0 |
+
+Before the change layers 5 and 6 waited on layer 4 in 28% to 43% of their
+cycles, and the lanes held their items for up to 123 cycles after the
+loop. Now the slowest events are set by one parity bank of one projected
+layer, busy on every copy at once during projection (layer 4 odd bins at
+0.90, 0.84 and 0.79 for tag 123, layer 3 even bins at 0.71, 0.78 and 0.83
+for B tag 213), and layer 6 searches wait about a third of their cycles on
+fixed read latency. Over all processing cycles of the spread run the busiest
+copy is copy 0 of layer 4 at 0.416 / 0.410 (even / odd bins).
+
+The two figures of the earlier run that looked out of line came from cut
+events. Tag 123 spent 121 cycles in projection and drain in sample_2000
+and 32 in the spread run because it was cut at its k+2 header in both,
+303 and 214 cycles after its start. The wait of 95 cycles from fill to
+start was event tag 144, whose start waited 94 cycles for engine A to
+release the cut event tag 143.
 
 The six ways and three copies on every layer were chosen by sizing runs
 outside the make targets, with the build's P and C changed in `lst_pkg`
-and every run checked against the model (events cut in sample_2000 /
-sample_2000_spread):
+and both sample runs checked against the model. The runs of every
+candidate other than the shipped one also fail their CONFIG read, because
+the model's build table holds the shipped values.
 
-| Ways and copies | Cut |
-|---|---|
-| Seed hits bound to a way, P = 4, C = 2 (before the deal) | 31 / 260 |
-| Items dealt, P = 4, C = 2 | 9 / 140 with four seed hit slots a way, 8 / 138 with the shipped eight |
-| Items dealt, P = 6, C = 2, eight slots a way | 6 / 114 |
-| Items dealt, P = 6, C = 3 (shipped) | 3 / 14 |
+| Ways and copies (layers 1 to 6) | Cut, sample_2000 / spread | Slowest start to release A / B, spread | Least margin A / B, spread |
+|---|---|---|---|
+| Before this change: items dealt, P = 6, C = 3 | 3 / 14 | 219 / 215 | 1 / 3 |
+| P = 6, C = 3 (shipped) | 0 / 0 | 210 / 192 | 3 / 17, one release 1 cycle after the header |
+| P = 6, C = 3, 3, 4, 4, 3, 3 | 0 / 0 | 214 / 180 | 22 / 29, two releases 1 and 2 cycles after the header |
+| P = 5, C = 3 | 0 / 2 | 219 / 211 | 6 / 18 |
+| P = 6, C = 2, 2, 3, 3, 2, 2 | 0 / 3 | 219 / 205 | 11 / 7 |
+| P = 4, C = 3 | 0 / 5 | 219 / 216 | 8 / 6 |
+| P = 4, C = 2 | 0 / 5 | 219 / 215 | 1 / 3 |
+| P = 3, C = 2 | 1 / 14 | | 1 / 5 |
+| P = 2, C = 2 | 1 / 22 | | 1 / 2 |
 
-The build without the R-z filter has the same ways and copies and passes
+In the spread run a cut caps start to release near 219 cycles. No pair
+reaches the 16 cycles of margin aimed at on every event, and the known
+issues list this. The shipped pair is the smallest with no cut.
+
+The build without the R-z filter has the same ways and copies. Its spread
+sample, run once outside the make targets on the shipped pair, cut no
+event, took 210 / 192 cycles at most from start to release (A / B) with a
+least margin of 3 / 17 cycles and the same release of tag 20 one cycle
+after the header, reported 36,859 of 36,861 tracks with every fit within
+one LSB, and filled at most 14 egress rows. It passes
 its runs, curved_10 and sample_200 among them, and top_no_rz/item_limit
 checks a seed hit of exactly 1,023 items and one of 1,129 against the
 model. The builds without the fitter and without duplicate removal pass
 their runs (curved_10, registers and seed_duplicates, which checks ties
 between candidates of one seed hit).
 
-The unit figures below were measured again on the tree of commit 4d7251c,
-by the unit tests of `make test` named in the last column, and all eight
-tests passed.
+The unit figures below were measured by the unit tests of `make test` named
+in the last column, the first eight again on the tree of commit 4d7251c
+and the three rows of two-hit reads on the current tree.
 
 | Unit figure | Target | Measured | Where |
 |---|---|---|---|
@@ -276,6 +328,9 @@ tests passed.
 | Seed-parameter stage, items per cycle and way | one | 1.000, with one way stalled for 200 cycles while the others run | `make test`, expand_par |
 | Projection with every triplet dropped under the minimum hit count, four ways | | 240 triplets in 60 cycles | `make test`, project |
 | Store hits per cycle, one reader alone on alternating banks | | 1.000 | `make test`, store |
+| Store hits per cycle, one projection reader alone on K/K-1 pairs | two | 2.000 | `make test`, store |
+| Projection way, hits a layer search takes per busy cycle from two-hit responses with no stall | two | 2.00 | `make test`, project_way |
+| Projection, one way, 240 items with one layer's reads long | | 240 results in 398 cycles | `make test`, project |
 | Egress idle output cycles, back-to-back 20-track events | | 0 | `make test`, egress |
 | Fit, worst parameter error against double precision | one LSB | 0.50 LSB | `make test`, fit |
 | Dedup emission of 128 candidates, header to trailer | | 261 cycles (131 without removal) | `make test`, dedup |
@@ -316,15 +371,15 @@ repaired hold to 0 ps before routing and the route then added the rest.
 run yet.
 
 Synthesis and pre-placement timing of single units at `CFG_LAYOUT` (WC
-corner, no failing endpoint). The first table is the current design.
+corner, no failing endpoint). The first table holds the latest run of each unit; two rows predate the two-hit reads, as marked.
 
 | Unit | Run | Cells | Area | Worst setup slack |
 |---|---|---|---|---|
 | lst_expand | `make synth-unit-expand` | 49,198 | 7,611.3 um2 | +1390.5 ps |
 | lst_expand_par, one way | `make synth-unit-expand_par` | 27,585 | 3,429.2 um2 | +1138.6 ps |
-| lst_project_way | `make synth-unit-project_way` | 45,253 | 7,152.8 um2 | +1097.0 ps |
-| lst_project, P = 1 | `make synth-unit-project` | 47,480 | 7,448.0 um2 | +1080.8 ps |
-| lst_store, 8 readers on 2 copies, seed list | `make synth-unit-store` | 31,332 | 10,088.4 um2 | +1125.3 ps |
+| lst_project_way, three layer searches | `make synth-unit-project_way` | 58,647 | 8,772.6 um2 | +1042.0 ps |
+| lst_project, P = 1, with the way before the layer searches | `make synth-unit-project` | 47,480 | 7,448.0 um2 | +1080.8 ps |
+| lst_store, 8 readers on 2 copies, seed list, before the two-hit reads | `make synth-unit-store` | 31,332 | 10,088.4 um2 | +1125.3 ps |
 
 The same targets gave these figures on earlier versions of the units:
 
@@ -332,6 +387,7 @@ The same targets gave these figures on earlier versions of the units:
 |---|---|---|---|---|
 | lst_expand with the seed parameters in the lane | `make synth-unit-expand` | 82,124 | 11,633.4 um2 | +1008.2 ps |
 | lst_project_way, products in separate multipliers | `make synth-unit-project_way` | 78,371 | 10,426.1 um2 | +794.5 ps |
+| lst_project_way, one search for three layers, one hit a cycle, no clip | `make synth-unit-project_way` | 45,034 | 7,122.5 um2 | +1091.9 ps |
 | lst_project, P = 1, same | `make synth-unit-project` | 80,350 | 10,688.2 um2 | +938.3 ps |
 
 The store row is layer 1 of the minimal build (four lanes and four
@@ -345,7 +401,11 @@ cells that one layout run fits in 24 GB. The way now adds each prediction's two 
 and rounding in one carry-save tree and keeps every triplet field that
 only the candidate needs in four fakeregfile_128x64 macros written at
 entry, so that only the seed index and the last and none bits pass through
-its stages and queue. Its worst path ends at the `rd_req` port. The macros
+its stages and queue. With the three layer searches of the current way,
+each holding its jobs and then their results in 12 shared slots (separate
+12-deep job and result queues gave 63,790 cells), the worst path runs from
+a search's issue pointer to its `rd_req` port. The way is above the
+55,000 cells past which its searches are to be placed on their own. The macros
 must hold their read data while a candidate waits on the output, which
 their simulation model does and the Liberty view cannot show.
 
@@ -482,7 +542,7 @@ B with one and four ways).
 | pse | each set road reported exactly once, in ascending order, across halts and stalls | proved, unbounded (abc pdr) |
 | shifter | the shifter equals a behavioral shift | proved, unbounded (abc pdr) |
 | store, fill | buffers, chains, head and count tables and seed list of every read copy match a shadow copy (5 readers on 2 copies) | proved, unbounded (k-induction, smtbmc bitwuzla) |
-| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers on 2 copies), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy | proved, unbounded (k-induction, smtbmc bitwuzla), in 11 tasks by reader and bank |
+| store, read | every hit of a bin returned exactly once (16 bins, 8 hits, 3 readers on 2 copies, reader 2 a projection reader with two-hit responses), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy | proved, unbounded (k-induction, smtbmc bitwuzla), in 11 tasks by reader and bank |
 | dedup, emission | the header leaves 4 cycles after the later end marker, or 2 after the previous trailer, and the trailer 2n + 5 cycles after the header (n + 3 without removal), for every n | proved, unbounded (k-induction, smtbmc yices), both builds |
 | dedup, order | each entry's output position equals the number of stored entries ahead of it by (engine, seed index, item number), and the emitting event's entries leave in that order | proved, k-induction (smtbmc), at 4 candidates a buffer |
 | complete, engine cut | a running engine that is cut sends its end marker within 7 cycles | proved, unbounded (abc pdr), engines A and B, with one and with two projection ways |
@@ -507,10 +567,13 @@ fails the run. Every survivor is given to eqy before a waiver counts. As
 `make test` does, the runner leaves out the runs that `dv/known_issues.txt`
 names, and a top-level row generates only the cases of its own runs.
 
-The table has 37 drawn rows (m01 to m37) and 17 placed rows (p01 to p17).
-The runner finds no line for m02, m10, m16, m19, m22 and m23, which are
-gone after the dedup, expand and engine rewrites, so 31 drawn rows are
-live. It finds every placed row.
+The table has 37 drawn rows (m01 to m37) and 20 placed rows (p01 to p20).
+The runner finds no line for m02, m10, m16, m19, m20, m22 and m23, which
+are gone after the dedup, expand, engine and projection way rewrites, so
+30 drawn rows are live, the least that a full run accepts. It finds every
+placed row. Rows p18 to p20 sit on the layer search's choice between the
+two hits of a response, the way's span clip and the pair reader's last
+response, and `make mutants MUTANTS='p18 p19 p20'` killed all three.
 
 In the last `.ci/run`, `make mutants` passed in 2,842 s. Of the 31 live
 drawn rows, 29 were killed, m26 was proved equivalent by eqy and m04 stays
