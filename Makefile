@@ -178,7 +178,9 @@ include dv/cover/coverage.mk
 # relative to it, and exits non-zero on a failed, undecided or errored task.
 # A task that has not finished after FORMAL_TIMEOUT seconds is stopped and
 # fails. Each task reports its engine and its bound, read from the
-# configuration that sby writes into the task folder.
+# configuration that sby writes into the task folder. Each task gets its own
+# folder by -d, so that it keeps its own status database: tasks of one file
+# that start together on a shared one have failed with a sqlite I/O error.
 FORMAL_TIMEOUT ?= 1800
 
 sby_tasks = $(shell awk '/^\[tasks\]/ { p = 1; next } /^\[/ { p = 0 } \
@@ -232,7 +234,7 @@ $(BUILD)/formal/%.result: FORCE
 	name=$$proof$${task:+:$$task}; log=$(BUILD)/formal/$*.log; \
 	rm -rf $$dir; start=$$(date +%s); \
 	(cd dv/formal/$$(dirname $$proof) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
-	  --prefix $$prefix $$(basename $$proof).sby $$task) > $$log 2>&1; \
+	  -d $$dir $$(basename $$proof).sby $$task) > $$log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	verdict=$$(awk '{ print $$1; exit }' $$dir/status 2>/dev/null); \
 	[ $$status -eq 124 ] && verdict="TIMEOUT after $(FORMAL_TIMEOUT) s"; \
