@@ -81,15 +81,19 @@ top-level test builds and runs, and then the unit tests and the other proofs
 in the free slots. Every Verilator build compiles through ccache, with the
 cache in `build/ccache`.
 
-The last run of `.ci/run` was made on a clean clone of the tree with
-nothing else running, before the real-lane way proofs were bounded at
-depth 32 and before the last documentation edits. It took 49 minutes
-(`make` 2,945 s on 8 cores). lint, elab, test (180 passed, and the 2 runs
-that `dv/known_issues.txt` lists failed), coverage and mutants passed.
-`make formal` passed 33 tasks and failed the three ways/lanes tasks, which
-all reached the 30-minute limit at depth 36. At depth 32 the three tasks
-passed when run alone afterwards, in 275 to 343 s each on a loaded
-machine, and the whole `.ci/run` was not run again with them.
+The last timed run of `.ci/run` was made on a clean clone of commit
+d5081f3 with `CI=true` and an empty HOME. Another build of sizing runs
+shared the machine for its first ten minutes. `make` took 3,490 s on 8
+cores, and `make mutants` was the last to finish, at 3,397 s.
+lint, elab, test (186 passed, none listed as known), coverage and mutants
+passed. `make formal` passed 34 tasks and failed ways/lanes:a_two and
+ways/lanes:b_two, which stopped in their first second with a sqlite I/O
+error, because the three lanes tasks started together on one sby status
+database. Each task now has its own sby folder, and the two tasks then
+passed when run alone on the tree that followed (`make formal` targets of
+the two tasks). The whole `.ci/run` was not repeated after that change,
+after the probe that merged after d5081f3, or after the last documentation
+edits.
 
 - `make lint`: Verilator `-Wall` and slang on each of the five builds
   (default, minimal, no_fit, no_rz, no_dedup), with the waivers in
@@ -199,20 +203,20 @@ Default build (top/sample_2000 and top/sample_2000_spread, `make test`):
 | Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% | 100% |
 | Events cut | none | 0 | 0 |
 | Loop rate, seed hits per loop cycle, engine A / B | at least 0.95 | 0.995 / 1.000 | 0.995 / 1.000 |
-| Start to release, mean / max, engine A | | 117.9 / 161 cycles | 117.9 / 161 cycles |
-| Start to release, mean / max, engine B | | 120.8 / 165 cycles | 120.8 / 165 cycles |
-| Narrowest window, least margin to the k+2 header, A / B | | 300, 137 / 138 cycles | 209, 48 / 46 cycles |
-| Slowest event, A: loop, lanes after the loop, projection and drain | | 62, 62, 37 cycles | same |
-| Slowest event, B: loop, lanes after the loop, projection and drain | | 55, 81, 29 cycles | same |
+| Start to release, mean / max, engine A | | 114.9 / 142 cycles | 114.9 / 142 cycles |
+| Start to release, mean / max, engine B | | 115.4 / 154 cycles | 115.4 / 154 cycles |
+| Narrowest window, least margin to the k+2 header, A / B | | 300, 160 / 146 cycles | 209, 70 / 57 cycles |
+| Slowest event, A: loop, lanes after the loop, projection and drain | | 63, 52, 27 cycles | same |
+| Slowest event, B: loop, lanes after the loop, projection and drain | | 55, 72, 27 cycles | same |
 | Fill to start, mean / max | | 2.0 / 2 cycles | 2.0 / 2 cycles |
-| Reads per projected triplet, engine A (layers 4, 5, 6) | | 2.14, 1.98, 1.87 | same |
-| Reads per projected triplet, engine B (layers 1, 2, 3) | | 2.48, 2.00, 1.81 | same |
+| Reads per projected triplet, engine A (layers 4, 5, 6) | | 1.525, 1.519, 1.488 (2.14, 1.98, 1.87 before the clip) | same |
+| Reads per projected triplet, engine B (layers 1, 2, 3) | | 1.738, 1.714, 1.636 (2.48, 2.00, 1.81 before the clip) | same |
 
 Busy fraction of each store bank copy over the processing cycles (even /
-odd bins, same in both runs): layer 1 copy 0 0.256 / 0.259 and copy 1
-0.379 / 0.383, layer 2 copy 0 0.231 / 0.230 and copy 1 0.323 / 0.323,
-layer 3 0.149 / 0.149, layer 4 0.402 / 0.396, layer 5 0.344 / 0.347,
-layer 6 0.133 / 0.133. A sizing run outside the make targets, with one
+odd bins, same in both runs): layer 1 copy 0 0.266 / 0.269 and copy 1
+0.331 / 0.335, layer 2 copy 0 0.240 / 0.239 and copy 1 0.311 / 0.311,
+layer 3 0.140 / 0.140, layer 4 0.373 / 0.366, layer 5 0.323 / 0.327,
+layer 6 0.110 / 0.110. The default build keeps one way and its copies. A sizing run outside the make targets, with one
 copy on every layer, cut an event of the spread sample before the deal, so
 layers 1 and 2 have two. The seed hit table has eight slots a way. With
 four, lanes waited for a slot on heavy events and the slowest event took
@@ -369,6 +373,12 @@ repaired hold to 0 ps before routing and the route then added the rest.
 `syn/config.mk` now has the store's hold repair aim 20 ps past zero
 (`HOLD_SLACK_MARGIN`), and the second store layout with it has not been
 run yet.
+
+`make pnr-unit-expand` was started twice on the current lst_expand, beside
+the builds of other work. Both runs reached detailed routing (10% of the
+first pass with 0 violations) and were stopped there by the kernel's
+out-of-memory killer, at router peaks of 5.1 and 9.3 GB, so lst_expand has
+no layout figures yet.
 
 Synthesis and pre-placement timing of single units at `CFG_LAYOUT` (WC
 corner, no failing endpoint). The first table holds the latest run of each unit; two rows predate the two-hit reads, as marked.
@@ -575,24 +585,27 @@ placed row. Rows p18 to p20 sit on the layer search's choice between the
 two hits of a response, the way's span clip and the pair reader's last
 response, and `make mutants MUTANTS='p18 p19 p20'` killed all three.
 
-In the last `.ci/run`, `make mutants` passed in 2,842 s. Of the 31 live
-drawn rows, 29 were killed, m26 was proved equivalent by eqy and m04 stays
-waived with its reason, because eqy leaves lst_pse.vector_groups undecided.
-All 17 placed rows were killed. The rows spent 7,140 s of CPU in their
-builds and 494 s in their runs, and the engine baseline alone took 1,767 s.
+In the last timed `.ci/run`, `make mutants` passed in 3,397 s. Of the 30
+live drawn rows, 28 were killed, m26 was proved equivalent by eqy and m04
+stays waived with its reason, because eqy leaves lst_pse.vector_groups
+undecided. All 20 placed rows were killed. The baselines and rows spent
+9,150 s of CPU in their builds, 524 s in their runs and 76 s in eqy. The
+engine rows p08 and p09 finished last, 718 and 638 s each.
 
 Coverage (`make coverage`) is collected in CI from the builds and runs of
 `make test`, with the cover points of `dv/cover/lst_cover*.sv` bound into
 every top-level build, and must reach 90% of lines and branches and hit
 every cover point. The exclusions, each printed with its reason, are the
 macro simulation models, the package files and the assertion blocks.
-In the last `.ci/run` it reached 99.3% of lines (2,509 of 2,526) and 98.2%
-of branches (1,009 of 1,028), and every cover point was hit, each encoder
+In the last timed `.ci/run` it reached 99.4% of lines (2,604 of 2,621) and
+98.1% of branches (1,056 of 1,077), and every cover point was hit, among
+them a projection response with a hit of each bank, each encoder
 lane's own, including both read copies of a bank serving at once, ways of
 both engines reading at once, two items dealt in one cycle, a seed hit's
 items in two ways and a way stalled while
-another moves. The store reached 89.3% of its lines, the engine 99.6%,
-dedup 99.5% and the table block 98.8%, and every other unit all of them.
+another moves. The store reached 89.3% of its lines, the engine 99.2%,
+dedup 99.5% and the table block 98.8%, and every other unit all of them,
+the layer search, the deal and the seed hit table included.
 The unreached lines were not read one by one after this run. In the run
 before it the store's were the two functions that map readers to copies,
 which run only at elaboration.
