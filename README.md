@@ -90,8 +90,8 @@ passed. `make formal` passed 34 tasks and failed ways/lanes:a_two and
 ways/lanes:b_two, which stopped in their first second with a sqlite I/O
 error, because the three lanes tasks started together on one sby status
 database. Each task now has its own sby folder, and the two tasks then
-passed when run alone on the tree that followed (`make formal` targets of
-the two tasks). The whole `.ci/run` was not repeated after that change,
+passed when run alone on the tree that followed, in 170 and 210 s
+(`make formal` targets of the two tasks). The whole `.ci/run` was not repeated after that change,
 after the probe that merged after d5081f3, or after the last documentation
 edits.
 
@@ -532,8 +532,8 @@ behaviour. It assumes the lane contract in their place. That contract is
 checked on the real lanes by the real-lane proof, to its depth only. Its
 covers are reached on the free lanes, which shows that the contract does not
 rule out the cases they name, but not that the real lanes reach them. Each
-real-lane task runs for up to about 25 minutes on one core (`make formal`),
-close to the 30-minute limit of a task.
+real-lane task took 339 s or less in the last timed run and when run alone
+after it (`make formal`), against the 30-minute limit of a task.
 
 From the progress bound, an uncut event ends within
 (G + 1)(3 + 2S + 8R + 2Y + 33I + X + P) cycles of its start, with G = 8, S
