@@ -85,6 +85,35 @@ module lst_project_layout
         .count    ()
     );
   end
+
+  // READ RESPONSE QUEUES
+  // The store readers answer from flops in the engine. Here a two-entry
+  // queue per read port stands in for them, so the responses that enter
+  // the layer-search macros leave a clocked flop rather than an input port
+  // timed from the ideal clock edge against the macro's late clock pin.
+  logic        [WAYS-1:0][2:0] rsp_valid;
+  logic        [WAYS-1:0][2:0] rsp_ready;
+  lst_rdpair_t [WAYS-1:0][2:0] rsp;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_rsp_way
+    for (genvar l = 0; l < 3; l++) begin : g_rsp_q
+      lst_fifo #(
+          .T    (lst_rdpair_t),
+          .DEPTH(2)
+      ) u_rsp_q (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush),
+          .in_valid (rd_rsp_valid[w][l]),
+          .in_ready (rd_rsp_ready[w][l]),
+          .in_data  (rd_rsp[w][l]),
+          .out_valid(rsp_valid[w][l]),
+          .out_ready(rsp_ready[w][l]),
+          .out_data (rsp[w][l]),
+          .count    ()
+      );
+    end
+  end
   // verilator lint_on PINCONNECTEMPTY
 
   lst_project #(
@@ -101,9 +130,9 @@ module lst_project_layout
       .rd_req_valid(rd_req_valid),
       .rd_req_ready(rd_req_ready),
       .rd_req      (rd_req),
-      .rd_rsp_valid(rd_rsp_valid),
-      .rd_rsp_ready(rd_rsp_ready),
-      .rd_rsp      (rd_rsp),
+      .rd_rsp_valid(rsp_valid),
+      .rd_rsp_ready(rsp_ready),
+      .rd_rsp      (rsp),
       .out_valid   (out_valid),
       .out_ready   (out_ready),
       .out         (out),

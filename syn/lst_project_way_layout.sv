@@ -79,6 +79,33 @@ module lst_project_way_layout
       .out_data (trip),
       .count    ()
   );
+
+  // READ RESPONSE QUEUES
+  // The store readers answer from flops in the engine. Here a two-entry
+  // queue per read port stands in for them, so the responses that enter
+  // the layer-search macros leave a clocked flop rather than an input port
+  // timed from the ideal clock edge against the macro's late clock pin.
+  logic        [2:0] rsp_valid;
+  logic        [2:0] rsp_ready;
+  lst_rdpair_t [2:0] rsp;
+
+  for (genvar l = 0; l < 3; l++) begin : g_rsp_q
+    lst_fifo #(
+        .T    (lst_rdpair_t),
+        .DEPTH(2)
+    ) u_rsp_q (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .in_valid (rd_rsp_valid[l]),
+        .in_ready (rd_rsp_ready[l]),
+        .in_data  (rd_rsp[l]),
+        .out_valid(rsp_valid[l]),
+        .out_ready(rsp_ready[l]),
+        .out_data (rsp[l]),
+        .count    ()
+    );
+  end
   // verilator lint_on PINCONNECTEMPTY
 
   lst_project_way #(
@@ -95,9 +122,9 @@ module lst_project_way_layout
       .rd_req_valid(rd_req_valid),
       .rd_req_ready(rd_req_ready),
       .rd_req      (rd_req),
-      .rd_rsp_valid(rd_rsp_valid),
-      .rd_rsp_ready(rd_rsp_ready),
-      .rd_rsp      (rd_rsp),
+      .rd_rsp_valid(rsp_valid),
+      .rd_rsp_ready(rsp_ready),
+      .rd_rsp      (rsp),
       .out_valid   (out_valid),
       .out_ready   (out_ready),
       .out         (out),
