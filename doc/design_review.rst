@@ -108,7 +108,14 @@ run and every proof task passed.
        same, and a full queue's head is cut or filled).
      - Passing in ``make test`` and ``make formal``. The first RTL freed a
        buffer when its event left, which the two stale runs found at
-       sign-off.
+       sign-off. Because a buffer now stays owned by its last tag, a link
+       back after an outage of more than 127 events can be refused for up
+       to about 128 event periods (spec/long-outage). After 129 or more
+       commits with no event in flight, the version rule of a join
+       contradicts the rule that a join in the cycle of the take is never
+       refused, and no run covers that case (spec/version-jump). The
+       specification does not say when a buffer is free again or what the
+       resynchronization rule's "just before" means (spec/port-gaps).
    * - R5. A commit applied at the processing start of k reached k-1's
        candidates still in the fitter and dedup. Ingest binning had no
        shadow, and a coefficient row written in several APB writes could be
@@ -172,7 +179,13 @@ run and every proof task passed.
        top_minimal/stress_overfull (both engines fill the buffer), whose
        trailer prefixes are checked against the candidates' arrivals at
        duplicate removal.
-     - Passing in ``make test``.
+     - Passing in ``make test``. The checks are weaker than they read in
+       places (dv/weak-checks). A truncated output is not checked against
+       the egress rows in use, a cut event that the model cannot settle has
+       no lower bound on its prefixes or candidate count, and the drops of
+       output before a mid-run reset are not tested. The specification
+       leaves open TOT_TRUNCATED for an event dropped whole, output row
+       reuse and the backpressure guarantee at the port (spec/port-gaps).
    * - R9. A whole engine at 256 bins and 64 roads is 65,000 to 110,000 cells,
        too large for one layout run. Four independent muxes per road make the
        coincidence about 65,000 cells alone.
@@ -281,11 +294,23 @@ run and every proof task passed.
        the FIFO holds. This would have eased a requirement.
      - high
      - The loop rate counts seed hits taken by the encoder lanes, halts and
-       stalls included. There is no FIFO in front of the lanes.
+       stalls included. There is no FIFO in front of the lanes, but each
+       lane holds the roads of several seed hits behind its encoder (up to
+       40 roads).
      - ``make test``: top/sample_2000 and top/sample_2000_spread (loop rate
        of at least 0.95 on each engine), engine/seed_1 to engine/seed_14
        (ten runs, loop time checked against the dispatch handshake).
-     - Passing in ``make test``.
+     - The check passes in ``make test``, but the fault is fixed only in
+       part (perf/loop-rate). The rate is still counted in front of
+       buffering, because behind its input register a lane takes in further
+       seed hits while earlier ones are still in expand or wait on
+       projection (a lane held up to 16 of an event's 48 in
+       top_minimal/sample_200). It stays high while expand and projection
+       fall behind, and engine A reads 0.991 in top_minimal/sample_200,
+       whose projection is slow enough to cut events. The loop rate therefore does not show that the engines keep
+       up, and the no-cut checks of the sample runs (R1, R10, R14) do. The
+       top-level check also takes the rate from the design's own TOT_LOOP
+       counter (dv/weak-checks).
    * - R13. A budget of "roads plus 40 cycles" fails on correct hardware.
        All 128 roads on the 48th seed hit need about 211 cycles, and a
        light engine needs more than its roads plus 40.
@@ -329,7 +354,9 @@ run and every proof task passed.
        unchanged, with the lanes free), ways/lanes:a_one, ways/lanes:a_two
        and ways/lanes:b_two (the same with the real lanes).
      - Passing in ``make test`` and ``make formal``. The ways/lanes tasks
-       are bounded at depth 32 only.
+       are bounded at depth 32 only (formal/ways:lanes). The order proof
+       that the fix rests on runs at 4 candidates a buffer
+       (formal/dedup).
    * - R16. Hits on consecutive cycles into one bin, or into two bins that
        share a row of the head and count-1 macro, read a row in the cycle
        the previous hit writes it.
@@ -410,7 +437,11 @@ run and every proof task passed.
        and ways/lanes (completion reported only for a closed seed hit with
        nothing inside).
      - Passing in ``make test`` and ``make formal``. The gap tasks are
-       bounded at depth 36 and the lanes tasks at depth 32 only.
+       bounded at depth 36 (formal/complete:engine_gap) and the lanes tasks
+       at depth 32 only (formal/ways:lanes). In runs that cut events on
+       purpose, a prefix that stops short is not caught where the model
+       cannot settle the cut, because such an event has no lower bound on
+       its prefixes (dv/weak-checks).
    * - R21. Minimal build, four ways: items 0 and 1 of seed hit 5 go to ways
        0 and 1, item 1 reads fewer hits and arrives first, and a buffer
        that keeps arrival order emits 1 before 0.
@@ -423,7 +454,8 @@ run and every proof task passed.
        all five builds (ties inside one seed hit whose items read different
        numbers of hits). ``make formal``: dedup/dedup:order.
      - Passing in ``make test`` and ``make formal``. The order task runs at
-       4 candidates a buffer.
+       4 candidates a buffer and reads dedup's internal state encodings, and
+       128 candidates are checked in simulation only (formal/dedup).
    * - R22. The minimal build was sized against the 300-cycle window of the
        130-cycle arrival. The spread run's window is about 209 cycles, and
        280 items at 2.9 way-cycles each need 203 cycles at P = 4 even with
