@@ -24,10 +24,12 @@ one 360 MHz clock on ASAP7 with a new event every 216 cycles.
 
 The specification of the ports, words, arithmetic and registers is
 `doc/interface.rst`. The design review, `doc/design_review.rst`, gives each
-fault found in the plan with its fix, the tests that cover it and their
-status. Software sees the block through `sw/lst_regs.h`, which is written by
-hand and checked by `make test` against the register tables of the
-specification.
+fault found in the plan with its fix, the tests that cover it, their status
+and the known issues that bear on it. Among them, the loop-rate fix (R12)
+holds only in part, because the rate is still counted in front of the seed
+hits that a lane buffers (perf/loop-rate). Software sees the block through
+`sw/lst_regs.h`, which is written by hand and checked by `make test` against
+the register tables of the specification.
 
 ## Release
 
@@ -74,15 +76,17 @@ cache in `build/ccache`. The tests start in the order top_minimal, top,
 engine, store, project_way and then the rest, and a testbench's cases are
 generated while its model compiles. The model's generated C++ is compiled
 at `-Og` rather than Verilator's `-Os`, one file per `.cpp`, and `CXX_OPT`
-sets the level. On the engine bench the mutant baseline then took 682 CPU
-seconds to build instead of 1,221, and the top-level coverage build 165
-instead of 674, while sample_2000 ran in 88 CPU seconds instead of 81 with
-the same log and coverage data.
+sets the level. The engine bench's mutant baseline then took 682 CPU seconds
+to build instead of 1,221, as `make mutants` prints it on the `base` line.
+The top-level coverage build took 165 CPU seconds instead of 674, and
+top/sample_2000 ran in 88 CPU seconds instead of 81 with the same log and
+coverage data. No make target prints these last two figures, and the
+repository does not record how they were timed.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each of the five builds, with the waivers and their reasons in `rtl/lint.vlt` |
-| `make elab` | Yosys with `read_slang` on the whole design of each build, failing on a latch, a combinational loop, or an undriven or multiply driven net (about 80 s and 1.4 GB a build) |
+| `make elab` | Yosys with `read_slang` on the whole design of each build, failing on a latch, a combinational loop, or an undriven or multiply driven net (about 80 s and 1.4 GB a build, which the target does not print) |
 | `make test` | the top-level testbench of each build (`dv/tb`, `dv/tb/<build>`) and the unit testbenches under `dv/unit`, against the reference model in `dv/model` |
 | `make coverage` | line and branch coverage from the builds and runs of `make test`, with the cover points of `dv/cover` |
 | `make formal` | the SymbiYosys proofs under `dv/formal`, each task a make job of its own with a 30-minute limit |
@@ -102,9 +106,10 @@ Outside CI:
 | `make lint-layout` | lint of the layout tops with the files the flow reads for them |
 
 `make pnr` runs lst_align, lst_coinc, lst_pse, lst_expand, lst_expand_par,
-one projection way (lst_project_way), lst_project at the default P and
-lst_store at the largest reader count of a shipped build. It goes unit by
-unit at reduced sizes because a whole engine is well past 40,000 cells. Each
+one layer search (lst_project_search), one projection way
+(lst_project_way), lst_project at the default P and lst_store at the
+largest reader count of a shipped build. It goes unit by unit at reduced
+sizes because a whole engine is well past 40,000 cells. Each
 layout top (`syn/lst_*_layout.sv`) holds the unit's wide, slowly changing
 inputs (engine table, map, coefficients, bitmaps) in flops written 32 bits or
 one entry at a time, as the engine's table register and the store's bitmap
@@ -123,29 +128,33 @@ lst_project_way and lst_project in `syn/`, which no CI target reads, have
 changed. Every target
 passed: lint, elab, test (235 runs passed, none failed or listed as known),
 coverage, formal (36 tasks) and mutants. make took 2,787 s on 8 cores. The
-minimal build's full-size synthesis (one ABC process, about 6 GB) shared
-the machine for its first 33 minutes.
+minimal build's full-size synthesis, whose Yosys run peaked at 6.8 GB,
+shared the machine for its first 33 minutes.
 
 The sample runs are sample_2000 (2,000 events at 48 hits per layer and 20
 tracks, each link delivering an event within about 130 cycles of its header)
 and sample_2000_spread (the same events, with every link spreading each event
 over the whole 216-cycle period and skew between layers). The window of an
 event runs from its fill to the first header of event k+2 on any layer.
+`make test` runs both on each shipped build and prints, for each of the four
+runs, the model's `events cut`, `tracks`, `efficiency` and `fits within`
+lines and the probe's `PERF` lines, prefixed with the run name. A figure
+given once for a build below was the same in both of its runs.
 
 | Requirement | Target | Default build | Minimal build | Measured by |
 |---|---|---|---|---|
 | 2,000-event sample at the 216-cycle period | no truncation | 0 events cut or truncated in either run | 0 events cut or truncated in either run | `make test`: top/sample_2000, top/sample_2000_spread, top_minimal/sample_2000, top_minimal/sample_2000_spread |
-| Seeding loop rate, seed hits per cycle, engine A / B | at least 0.95 | 0.995 / 1.000 | 0.994 / 1.000 | the same runs |
-| Generated tracks inside the map and crossing all six layers that are reported | at least 97% | 99.997% (36,860 of 36,861) | 100% (36,861 of 36,861) | the same runs |
-| Fake rate | printed | 0.0001 (2 of 36,863 tracks) | 0.0028 (215 of 77,149 tracks) | the same runs |
-| Fitted parameters within one LSB of the model's double-precision fit | 99.9% of tracks | 100% (36,863 of 36,863) | no fitter in this build | top/sample_2000, top/sample_2000_spread |
+| Seeding loop rate, seed hits per cycle, engine A / B | at least 0.95 | 0.995 / 1.000, counted where the lanes take seed hits and so in front of their buffering (perf/loop-rate) | 0.994 / 1.000, the same caveat | `make test`: the `PERF engine A` and `PERF engine B` loop rate lines of the same runs |
+| Generated tracks inside the map and crossing all six layers that are reported | at least 97% | 99.997% (36,860 of 36,861) | 100% (36,861 of 36,861) | `make test`: the `efficiency` line of the same runs |
+| Fake rate | printed | 0.0001 (2 of 36,863 tracks) | 0.0028 (215 of 77,149 tracks) | `make test`: the `tracks` line of the same runs |
+| Fitted parameters within one LSB of the model's double-precision fit | 99.9% of tracks | 100% (36,863 of 36,863) | no fitter in this build | `make test`: the `fits within` line of top/sample_2000 and top/sample_2000_spread |
 | Lint and elaboration | clean | clean | clean | `make lint`, `make elab` |
 | Line and branch coverage, cover points | 90%, every point hit | 99.4% of lines (2,612 of 2,629) and 98.0% of branches (1,054 of 1,075) over the runs of all five builds and the unit tests, every cover point hit | included in the same figure | `make coverage` |
 | Drawn one-line mutants | 30, at most two waived | 30 live rows, 28 killed, m26 proved equivalent by eqy, m04 waived | one table for the design | `make mutants` |
 | Proofs at small sizes | proved, a bounded proof with its depth | see the proof table below | the same proofs (`CFG_FORMAL`) | `make formal` |
 | Layout at reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met: 5 of 9 units pass, lst_store misses hold at BC by 5.8 ps, lst_project_way stopped in hold repair at clock tree synthesis, lst_expand has not finished and lst_project has not been started (see Layout) | the store at this build's 10 readers on 3 copies has not been laid out | `make pnr-unit-<unit>` |
-| Gate-level test | one top-level test on the netlist, and every control output known after reset from X | not run on this build's stages | passed at `CFG_NETLIST` (this build's stages at reduced sizes) on the landed RTL | `make netlist-test` |
-| Full-size synthesis and timing at 2.78 ns | no failing endpoint | 1,603,466 cells, worst setup slack +381.8 ps at WC, no failing endpoint | 2,250,453 cells, +727.4 ps, no failing endpoint | `make synth`, `make synth-unit-top_minimal` |
+| Gate-level test | one top-level test on the netlist, and every control output known after reset from X | not run on this build's stages (syn/netlist-default) | passed at `CFG_NETLIST` (this build's stages at reduced sizes, one way and one read copy) on the landed RTL | `make netlist-test` |
+| Full-size synthesis and timing at 2.78 ns | no failing endpoint | 1,603,466 cells, worst setup slack +381.8 ps at WC, no failing endpoint, on the RTL before the evseq and seed-table fixes (see Synthesis) | 2,250,453 cells, +727.4 ps, no failing endpoint, the same RTL | `make synth`, `make synth-unit-top_minimal` |
 | `.ci/run` wall time on 8 cores | aimed at half an hour | not met: make took 2,787 s (46 min) | one run for both builds | `.ci/run` |
 
 The proofs that the requirements name run at the `CFG_FORMAL` sizes (16
@@ -174,9 +183,10 @@ assertions in every top-level run (`dv/formal/complete/lst_complete_bind.sv`,
 ### Sample runs
 
 These figures have no target in the requirements. They show how much of the
-window each build uses.
+window each build uses. Each is printed by `make test` on a `PERF` line of
+the run named in its column, from the timed `.ci/run`.
 
-| Figure | Default, sample_2000 | Default, spread | Minimal, sample_2000 | Minimal, spread |
+| Figure | top/sample_2000 | top/sample_2000_spread | top_minimal/sample_2000 | top_minimal/sample_2000_spread |
 |---|---|---|---|---|
 | Start to release, mean / max, engine A | 114.9 / 142 cycles | 114.9 / 142 cycles | 122.7 / 210 cycles | 122.7 / 210 cycles |
 | Start to release, mean / max, engine B | 115.4 / 154 cycles | 115.4 / 154 cycles | 115.5 / 192 cycles | 115.5 / 192 cycles |
@@ -190,17 +200,20 @@ window each build uses.
 | Egress buffer peak fill (384 rows) | 14 rows | 14 rows | 39 rows | 39 rows |
 
 The model computes the same reads per projected triplet from the
-specification's read set, and the runs print both. The margin is counted at
-the ports, from the release to the first header of event k+2 on any link.
-We aimed at 16 cycles of margin on every event. The minimal build's spread
-run falls short of that on engine A (3 cycles, event tag 123), and event tag
+specification's read set, and the runs print both (`PERF model engine` and
+`PERF engine` lines). The margin is counted at the ports, from the release
+to the first header of event k+2 on any link.
+We aimed at 16 cycles of margin on every event. The run
+top_minimal/sample_2000_spread falls short of that on engine A (3 cycles,
+event tag 123), and event tag
 20 of engine A is released 1 cycle after the k+2 header at the ports. It is
 not cut because ingest takes a header a few cycles after the port. In the
 sizing runs a release up to 2 cycles after the port header was never cut and
 one 6 cycles after it always was.
 
-In the default build the busy fraction of each store bank copy over the
-processing cycles (even / odd bins, the same in both runs) is:
+In top/sample_2000 and top/sample_2000_spread, which print the same
+figures, the busy fraction of each store bank copy over the processing
+cycles (even / odd bins, the `PERF store layer` lines) is:
 
 | Layer | Copy 0 | Copy 1 |
 |---|---|---|
@@ -211,7 +224,7 @@ processing cycles (even / odd bins, the same in both runs) is:
 | 5 | 0.323 / 0.327 | |
 | 6 | 0.110 / 0.110 | |
 
-In the minimal build's spread run the busiest copy is copy 0 of layer 4, at
+In top_minimal/sample_2000_spread the busiest copy is copy 0 of layer 4, at
 0.335 / 0.330 over the processing cycles and 0.416 / 0.410 over the cycles
 of engine A's projection.
 
@@ -315,6 +328,18 @@ Full-size synthesis of `lst_top` (ASAP7, WC corner at 2.78 ns, before
 placement, data pins only, reset arcs cut). Each unit keeps one level of
 hierarchy so that the report can name it.
 
+Both runs were made on the RTL before two later fixes, and neither build
+has been synthesized at full size since:
+
+- Commit 616fcd0 makes lst_evseq keep a buffer's owning tag after its event
+  has left, with a separate in-use bit per buffer.
+- Commit fd20d3d makes lst_seed_table (inside lst_engine) reset its slot
+  counts, close and limit flags, seed indices and lane slot numbers.
+
+Both are small beside their units. The only later RTL change, commit
+462b754, rewrites an assertion of lst_evseq, which synthesis does not read,
+and reformats two lines.
+
 | Build | Run | Cells | Macros | Area | Worst setup slack WC | Wall time |
 |---|---|---|---|---|---|---|
 | Default | `make synth` | 1,603,466 | 126 | 257,420.1 um2 | +381.8 ps, no failing endpoint | 2 h 31 min |
@@ -369,10 +394,7 @@ its worst projection path from a layer search's issue pointer to a store
 register file's read address (+1493.7 ps). Yosys took 2 h 53 min, 77 min of
 it in ABC, and peaked at 6.8 GB.
 
-Both runs were made on the RTL before two later fixes: the sequencer keeps a
-buffer's owning tag after its event has left (lst_evseq), and the seed table
-resets its slot state (lst_seed_table, inside lst_engine). Both are small
-beside their units. The worst path of the whole design runs from the
+In the default build the worst path of the whole design runs from the
 fitter's bank select through the register read mux to `pslverr`, which is
 timed against an output delay of a quarter period. The worst engine path
 runs from a lane's triplet queue pointer through the deal to the seed
@@ -408,8 +430,9 @@ candidate needs is kept in four fakeregfile_128x64 macros written at entry.
 Those macros must hold their read data while a candidate waits on the
 output, which their simulation model does and the Liberty view cannot show.
 The way is above the 55,000 cells past which its searches are to be placed
-on their own, and below the roughly 60,000 cells that one layout run fits in
-24 GB.
+on their own. The roughly 60,000 cells that one layout run can place in
+24 GB is an estimate that no make target has measured. The largest layout
+run so far, the store's at 36,662 cells, peaked at 14.5 GB.
 
 The store row is layer 1 of the minimal build of the time. Its cells include
 18 macros, ten fakeram7_128x64 and eight fakeregfile_128x64, and its worst
@@ -431,11 +454,15 @@ reset ends. The target fails when any step fails or cannot run.
 32-bin window, 8 hits and 16 candidates, with two lanes, one projection way
 and one read copy per layer. These are the smallest sizes that hold the case.
 Its projected hits lie in bin 50, its map positions reach 24 and its largest
-event has ten candidates. The fitter is left out because its multipliers and
-coefficient sets do not shrink with the struct's sizes, and the default
-build's stages therefore have no gate-level run. The netlist still has 539,255 cells,
-because the seed-parameter and projection multipliers, the
-tables and the item buffers keep their widths at any size.
+event has ten candidates. As in the minimal build, the fitter, the R-z
+filter and duplicate removal are left out, and lst_dedup keeps only the
+candidate order and emission. The fitter's multipliers and coefficient sets
+do not shrink with the struct's sizes. The default build's fitter, R-z
+filter and duplicate removal therefore have no gate-level run, and neither
+shipped build runs at gate level with its own sizes, ways and copies
+(syn/netlist-default). The netlist still has 539,255 cells, because the
+seed-parameter and projection multipliers, the tables and the item buffers
+keep their widths at any size.
 
 The whole target took 35 minutes on the landed RTL, and every step passed.
 
@@ -516,12 +543,19 @@ are fixed and pass. In short:
 - spec/long-outage. A buffer stays owned by its last tag, so after an outage
   of more than 127 events a resynchronized link is refused until the tags
   come back within 127 of the owning tags, up to about 128 event periods.
+- syn/netlist-default. The gate-level test runs a reduced top with the
+  minimal build's stages, so the default build's fitter, R-z filter and
+  duplicate removal have no gate-level run.
 - rtl/deal-ready, rtl/check-logic, rtl/hier-asserts, rtl/long-files.
-  Weaknesses found by reading the RTL at sign-off: the deal's valid depends
-  on the ready of lst_expand_par, some logic is synthesized only for
-  assertions and the performance probe, some assertions reach into
-  submodules by name or cannot fail, and lst_project_way and lst_store are
-  long, with the prediction formula and a few helpers written twice.
+  Weaknesses found by reading the RTL at sign-off. The deal's valid depends
+  on the ready of lst_expand_par. Some logic is synthesized only for
+  assertions and the performance probe. The assertions of lst_lane and
+  lst_engine reach into submodules by name, while those of lst_store name
+  only its own generate scopes, and a few assertions cannot fail. The store
+  relies on assertions in its callers for some read rules. lst_store.sv,
+  lst_project_way.sv and lst_engine.sv are past the split rule of about 600
+  lines of logic when their assertions are counted, and the prediction
+  formula and a few helpers are written twice.
 
 ## Design
 
@@ -581,9 +615,10 @@ clipped read set of every item and layer against its own reference.
 
 ### Unit figures
 
-From the unit test logs of the timed `.ci/run`:
+From the unit test logs of the timed `.ci/run`. Each figure is printed in
+the log of the named run of `make test` (`build/test/<unit>/<run>.log`).
 
-| Unit figure | Target | Measured | Test |
+| Unit figure | Target | Measured | `make test` run |
 |---|---|---|---|
 | Encoder rate, single roads back to back | | 1.000 vectors per cycle | pse |
 | Expand against two lst_store units, back-to-back roads with one hit per bin, steady state | one road per cycle | 1.000 roads per cycle (0.959 over the whole phase) | expand |
@@ -608,6 +643,7 @@ same sizes.
 |---|---|---|
 | store/store:fill | buffers, chains, head and count tables and seed list of every read copy match a shadow copy (5 readers on 2 copies) | proved, unbounded (k-induction, smtbmc bitwuzla), 143 s |
 | dedup/dedup:emit, emit_keep_all | the header leaves 4 cycles after the later end marker, or 2 after the previous trailer, and the trailer 2n + 5 cycles after the header (n + 3 without removal), for every n | proved, unbounded (k-induction, smtbmc yices), both builds, 5 and 4 s |
+| dedup/dedup:emit_cover | the emission checker's cases are reachable in the default build: the trailer of an event with two candidates, the trailer of an empty event, and a header held back until 2 cycles after the previous trailer although the later end marker came more than 4 cycles before | every cover reached (smtbmc yices, cover mode, depth 24), 56 s in a run of this task alone on the landed RTL |
 | dedup/dedup:order | each entry's output position equals the number of stored entries ahead of it by (engine, seed index, item number), and the emitting event's entries leave in that order | proved, unbounded (k-induction, smtbmc yices), at 4 candidates a buffer, 188 s |
 | ways/ways:one, two, four | every item taken from a lane enters exactly one way, each way takes at most one item a cycle and exactly the item its lane offered, and every item reaches the projection input of its way once and unchanged, for lanes that keep the lane contract | proved, unbounded (k-induction, smtbmc bitwuzla), engine A, 60 to 113 s, every cover reached at two ways (two_cover, 265 s) |
 | ways/lanes:a_one, a_two, b_two | the lane contract, the properties of the previous row and completion on the real lanes, listed below | bounded, depth 32 (abc bmc3), 429 to 746 s a task |
@@ -704,7 +740,9 @@ hit taken, a wait for a lookup port, for a bank, for fixed latency
 (flight), for a sibling layer, at the join or output, an item with no bin on
 the layer, or no item. It fails the run where the classes do not add up or
 the hits taken differ from the hits the store returned. For the slowest
-events of the spread run (cycles summed over six ways):
+events of top_minimal/sample_2000_spread in the timed `.ci/run` (the
+`PERF engine A slowest` and `PERF engine B slowest` lines of `make test`,
+cycles summed over six ways):
 
 | Event | Start to release (loop, lanes after the loop, projection and drain) | Layer 4 (B: 1) hit / bank / flight / sibling | Layer 5 (B: 2) | Layer 6 (B: 3) |
 |---|---|---|---|---|
