@@ -139,7 +139,10 @@ event runs from its fill to the first header of event k+2 on any layer.
 `make test` runs both on each shipped build and prints, for each of the four
 runs, the model's `events cut`, `tracks`, `efficiency` and `fits within`
 lines and the probe's `PERF` lines, prefixed with the run name. A figure
-given once for a build below was the same in both of its runs.
+given once for a build below was the same in both of its runs. The four runs
+were repeated later on the same RTL with the build and run commands of
+`make test`, and their figures in the table below and in Sample runs came
+out the same.
 
 | Requirement | Target | Default build | Minimal build | Measured by |
 |---|---|---|---|---|
@@ -739,16 +742,21 @@ way, from the first item that enters a way to the release, in one class: a
 hit taken, a wait for a lookup port, for a bank, for fixed latency
 (flight), for a sibling layer, at the join or output, an item with no bin on
 the layer, or no item. It fails the run where the classes do not add up or
-the hits taken differ from the hits the store returned. For the slowest
-events of top_minimal/sample_2000_spread in the timed `.ci/run` (the
-`PERF engine A slowest` and `PERF engine B slowest` lines of `make test`,
-cycles summed over six ways):
+the hits taken differ from the hits the store returned. The table gives the
+slowest events of top_minimal/sample_2000_spread, with cycles summed over
+six ways. Start to release comes from the run's `PERF engine A slowest` and
+`PERF engine B slowest` lines, which `make test` prints. The layer figures
+come from its `SPLIT` lines, which are only in the run's log
+(`build/test/top_minimal/sample_2000_spread.log`). Three layer figures were
+corrected from the later repeat of the sample runs (see Results against the
+requirements): A tag 20 waits 55 cycles for a bank on layer 5, and B tag 213
+waits 19 cycles for a sibling on layer 1 and 1 cycle for a bank on layer 2.
 
 | Event | Start to release (loop, lanes after the loop, projection and drain) | Layer 4 (B: 1) hit / bank / flight / sibling | Layer 5 (B: 2) | Layer 6 (B: 3) |
 |---|---|---|---|---|
 | A tag 123 | 210 (64, 63, 83) | 513 / 285 / 97 / 0 | 455 / 106 / 187 / 51 | 297 / 0 / 370 / 73 |
-| A tag 20 | 209 (56, 51, 102) | 454 / 326 / 103 / 0 | 284 / 0 / 251 / 89 | 238 / 0 / 362 / 84 |
-| B tag 213 | 192 (55, 49, 88) | 234 / 100 / 203 / 0 | 180 / 0 / 326 / 48 | 412 / 265 / 93 / 0 |
+| A tag 20 | 209 (56, 51, 102) | 454 / 326 / 103 / 0 | 284 / 55 / 251 / 89 | 238 / 0 / 362 / 84 |
+| B tag 213 | 192 (55, 49, 88) | 234 / 100 / 203 / 19 | 180 / 1 / 326 / 48 | 412 / 265 / 93 / 0 |
 
 The slowest events are set by one parity bank of one projected layer, busy
 on every copy at once during projection (layer 4 odd bins at 0.90, 0.84 and
