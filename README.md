@@ -206,7 +206,7 @@ The model computes the same reads per projected triplet from the
 specification's read set, and the runs print both (`PERF model engine` and
 `PERF engine` lines). The margin is counted at the ports, from the release
 to the first header of event k+2 on any link.
-We aimed at 16 cycles of margin on every event. The run
+The sizing aims at 16 cycles of margin on every event. The run
 top_minimal/sample_2000_spread falls short of that on engine A (3 cycles,
 event tag 123), and event tag
 20 of engine A is released 1 cycle after the k+2 header at the ports. It is
