@@ -64,7 +64,7 @@ objcache   = $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(abspath $(BUILD))/cc
 # -Os.
 CXX_OPT   ?= -Og
 
-.PHONY: all lint elab test formal formal-first mutants mutant-rows summary clean FORCE
+.PHONY: all lint elab test formal formal-first mutants mutant-rows summary pass-line clean FORCE
 
 all: lint elab test
 
@@ -120,6 +120,14 @@ elab-%: FORCE
 test_results = $(addprefix $(BUILD)/test/,$(addsuffix /results,$1))
 TEST_RESULTS = $(call test_results,$(TESTS))
 
+# Last line of a passing run, also read by dv/tests/regress and dv/mutants/row.sh
+PASS_LINE := ^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$$
+
+# Build of testbench $1 into the folder $2, shared by the test rule and bench-%
+bench_build = $(objcache) $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+  $(cov_build) -j $(VJOBS) -Mdir $2/obj -o sim -F $(call test_dir,$1)/files.f $(call cov_binds,$1) \
+  --top-module tb_$1 --output-groups 0 -MAKEFLAGS OPT_FAST=$(CXX_OPT) > $2/build.log 2>&1
+
 # Runs whose budget and target figures the summary prints
 FIGURE_RUNS := top/sample_2000 top/sample_2000_spread top_minimal/sample_2000 top_minimal/sample_2000_spread
 
@@ -158,10 +166,7 @@ $(BUILD)/test/%/results: FORCE
 	if [ -x $$dir/prep ]; then \
 	  PYTHONDONTWRITEBYTECODE=1 $$dir/prep $$out > $$out/prep.log 2>&1 & prep=$$!; \
 	fi; \
-	$(objcache) $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
-	  $(cov_build) -j $(VJOBS) -Mdir $$out/obj -o sim -F $$dir/files.f $(call cov_binds,$*) \
-	  --top-module tb_$* --output-groups 0 -MAKEFLAGS OPT_FAST=$(CXX_OPT) \
-	  > $$out/build.log 2>&1 || { ok=0; touch $$out/build.failed; \
+	$(call bench_build,$*,$$out) || { ok=0; touch $$out/build.failed; \
 	  echo "$*: build failed, see $$out/build.log"; }; \
 	if [ -n "$$prep" ] && ! wait $$prep; then ok=0; echo "$*: prep failed, see $$out/prep.log"; fi; \
 	while read -r run args; do \
@@ -174,7 +179,7 @@ $(BUILD)/test/%/results: FORCE
 	  name=$*; [ "$$run" = "$*" ] || name=$*/$$run; \
 	  ( if [ $$ok = 1 ] && (cd $$out && timeout $(TIMEOUT) obj/sim +verilator+rand+reset+2 \
 	        +verilator+seed+$(SEED) $(call cov_run,$$run) +root=$(CURDIR) $$args) > $$out/$$run.log 2>&1 \
-	      && grep -Eq '^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$$' $$out/$$run.log; then \
+	      && grep -Eq '$(PASS_LINE)' $$out/$$run.log; then \
 	      echo "PASS $$name" > $$out/$$run.result; \
 	    else \
 	      echo "FAIL $$name $$out/$$run.log" > $$out/$$run.result; \
@@ -184,6 +189,16 @@ $(BUILD)/test/%/results: FORCE
 	done < $$out/order; \
 	wait; \
 	while read -r run args; do cat $$out/$$run.result >> $$out/results; done < $$out/runs
+
+# A testbench built alone, into BENCH_OUT/<name>, for runs outside make test
+BENCH_OUT ?= $(BUILD)/bench
+
+bench-%: FORCE
+	@mkdir -p $(BENCH_OUT)/$*
+	@$(call bench_build,$*,$(BENCH_OUT)/$*) || { echo "$*: build failed, see $(BENCH_OUT)/$*/build.log"; exit 1; }
+
+pass-line:
+	@echo '$(PASS_LINE)'
 
 # COVERAGE
 include dv/cover/coverage.mk
@@ -277,7 +292,8 @@ MUTANT_DIR    = $(BUILD)/mutants
 mutants:
 	@rm -f $(MUTANT_DIR)/*.verdict $(MUTANT_DIR)/base/*.verdict; start=$$(date +%s); \
 	export MUTANT_DIR=$(MUTANT_DIR) VJOBS=$(VJOBS) SEED=$(SEED) TIMEOUT=$(TIMEOUT) \
-	  EQY_JOBS=$(EQY_JOBS) EQY_TIMEOUT=$(EQY_TIMEOUT) CXX_OPT=$(CXX_OPT) $(objcache); \
+	  EQY_JOBS=$(EQY_JOBS) EQY_TIMEOUT=$(EQY_TIMEOUT) CXX_OPT=$(CXX_OPT) PASS_LINE='$(PASS_LINE)' \
+	  $(objcache); \
 	MAKEFLAGS= $(MAKE) --no-print-directory -k -j $(MUTANT_JOBS) BUILD=$(BUILD) MUTANTS='$(MUTANTS)' \
 	  mutant-rows; \
 	MUTANT_START=$$start dv/mutants/rows.sh tally $(MUTANTS); status=$$?; \

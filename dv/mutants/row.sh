@@ -3,6 +3,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(realpath -m "${MUTANT_DIR:-build/mutants}")
 : "${VJOBS:=2}" "${SEED:=1}" "${TIMEOUT:=600}" "${EQY_JOBS:=4}" "${EQY_TIMEOUT:=1200}"
+: "${PASS_LINE:?row.sh takes the pass line from make mutants}"
 
 # COPY
 id=$1 test=${2:-} where= work=$dir/$1
@@ -58,7 +59,7 @@ run_one() {
     echo "timeout $run: no result within $TIMEOUT s, $log"
   elif [ $code = 137 ]; then
     echo "error $run: ended by SIGKILL, $log"
-  elif [ $code != 0 ] || ! grep -Eq '^([A-Za-z]+: )?[1-9][0-9]* passed, 0 failed$' "$log"; then
+  elif [ $code != 0 ] || ! grep -Eq "$PASS_LINE" "$log"; then
     echo "fail $run: $(failure "$log" || echo "exit $code"), $log"
   else
     echo pass

@@ -98,6 +98,7 @@ Outside CI:
 | `make synth`, `make synth-unit-top_minimal` | synthesis of the full-size `lst_top` in the default and the minimal build, with cells, area and worst setup slack per unit |
 | `make netlist-test` | the gate-level test of `lst_top` at `CFG_NETLIST` |
 | `make regress` | random events and tables on the default and the minimal bench against the model, `RAND_SEEDS` seeds from `RAND_FIRST`, and with `REDUCE=1` a failing seed cut down to its smallest event |
+| `make bench-<name>` | the build of one testbench alone into `BENCH_OUT/<name>` (`build/bench` by default), with the command and flags of `make test`, as `make regress` builds its benches |
 | `make floorplan-unit-<unit>` | the OpenROAD flow of one unit up to its floorplan |
 | `make lint-layout` | lint of the layout tops with the files the flow reads for them |
 
