@@ -9,6 +9,9 @@ macro/fakeram7_128x64.sv
 macro/fakeram7_64x256.sv
 macro/fakeregfile_128x64.sv
 ingest/lst_ingest.sv
+store/lst_store_fill.sv
+store/lst_store_copy.sv
+store/lst_store_seed.sv
 store/lst_store_reader.sv
 store/lst_store.sv
 evseq/lst_evseq.sv

@@ -17,7 +17,8 @@ LST_UNIT_FILES_project_search = engine/lst_project_search.sv
 LST_UNIT_FILES_project_way    = engine/lst_project_search.sv engine/lst_project_way.sv
 LST_UNIT_FILES_project        = engine/lst_project_search.sv engine/lst_project_way.sv \
                                 engine/lst_project.sv
-LST_UNIT_FILES_store          = store/lst_store_reader.sv store/lst_store.sv
+LST_UNIT_FILES_store          = store/lst_store_fill.sv store/lst_store_copy.sv \
+                                store/lst_store_seed.sv store/lst_store_reader.sv store/lst_store.sv
 
 # Units that place the layer search as a macro
 LST_SEARCH_USERS = project_way project

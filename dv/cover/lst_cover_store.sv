@@ -7,6 +7,7 @@ module lst_cover_store #(
     input logic                    clk,
     input logic                    rst_n,
     input logic [READERS-1:0][1:0] lookup_need,
+    input logic [ COPIES-1:0][1:0] copy_read,
     input logic [READERS-1:0]      rd_rsp_valid,
     input logic [READERS-1:0]      rd_rsp_ready,
     input rsp_t [READERS-1:0]      rd_rsp
@@ -40,18 +41,18 @@ module lst_cover_store #(
 
   // Two readers served by two copies of one bank in the same cycle
   if (COPIES > 1) begin : g_copies
-    logic [1:0][COPIES-1:0] copy_read;
+    logic [1:0][COPIES-1:0] bank_read;
 
     for (genvar c = 0; c < COPIES; c++) begin : g_copy
-      assign copy_read[0][c] = lst_store.g_copy[c].read_en[0];
-      assign copy_read[1][c] = lst_store.g_copy[c].read_en[1];
+      assign bank_read[0][c] = copy_read[c][0];
+      assign bank_read[1][c] = copy_read[c][1];
     end
 
     c_bank_two_copies :
     cover property (@(posedge clk) disable iff (!rst_n) ($countones(
-        copy_read[0]
+        bank_read[0]
     ) >= 2) || ($countones(
-        copy_read[1]
+        bank_read[1]
     ) >= 2));
   end
 
@@ -65,6 +66,7 @@ bind lst_store lst_cover_store #(
     .clk         (clk),
     .rst_n       (rst_n),
     .lookup_need (lookup_need),
+    .copy_read   (copy_read),
     .rd_rsp_valid(rd_rsp_valid),
     .rd_rsp_ready(rd_rsp_ready),
     .rd_rsp      (rd_rsp)

@@ -379,9 +379,60 @@ module lst_store_reader
     lookup_grant |-> ready);
   a_request_named : assert property (@(posedge clk) disable iff (!rst_n)
     head_valid |-> need != '0);
-  a_rsp_hits : assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid |-> (rsp.valid != '0) && (PAIR || (rsp.valid == 2'b01)));
+  // Bin K-1 of bin 0 would wrap to the last bin
+  a_km1_bin : assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid && head_req.rd_km1 |-> head_req.bin != '0);
   // verilog_format: on
+
+  // RESPONSE BINS
+  // Each hit of a response must lie in the bin that the oldest dispatched
+  // request names in the hit's bank
+  req_t            sent[$];
+  logic [1:0]      named;  // per bank
+  bin_index_t [1:0] named_bin;
+  logic [1:0]      hit_bank;  // bank of each response hit
+  logic [1:0]      hit_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sent.delete();
+    end else begin
+      if (seg_pop) void'(sent.pop_front());
+      if (seg_push) sent.push_back(head_req);
+    end
+  end
+
+  always_comb begin
+    bin_index_t sent_k;
+    named     = '0;
+    named_bin = '0;
+    sent_k    = '0;
+    if (sent.size() != 0) begin
+      sent_k = bin_index_t'(sent[0].bin);
+      if (sent[0].rd_k) begin
+        named[sent_k[0]]     = 1'b1;
+        named_bin[sent_k[0]] = sent_k;
+      end
+      if (sent[0].rd_km1) begin
+        named[!sent_k[0]]     = 1'b1;
+        named_bin[!sent_k[0]] = sent_k - 1'b1;
+      end
+    end
+  end
+
+  if (PAIR) begin : g_pair_bank
+    assign hit_bank = 2'b10;
+  end else begin : g_lane_bank
+    assign hit_bank = {1'b1, g_lane.out_bank};
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_hit_ok
+    assign hit_ok[p] = !rsp.valid[p] || (named[hit_bank[p]]
+        && (rsp.hit[p].bin == $bits(rsp.hit[p].bin)'(named_bin[hit_bank[p]])));
+  end
+
+  a_rsp_hits :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> &hit_ok);
 
   for (genvar p = 0; p < 2; p++) begin : g_check_bank
     a_data_room :

@@ -53,6 +53,9 @@ evseq: prep -top lst_evseq_complete_fv
 ../../../rtl/macro/fakeregfile_128x64.sv
 ../../../rtl/ingest/lst_ingest.sv
 ../../../rtl/evseq/lst_evseq.sv
+../../../rtl/store/lst_store_fill.sv
+../../../rtl/store/lst_store_copy.sv
+../../../rtl/store/lst_store_seed.sv
 ../../../rtl/store/lst_store_reader.sv
 ../../../rtl/store/lst_store.sv
 ../../../rtl/engine/lst_shifter.sv

@@ -7,6 +7,9 @@ lst_tab_reg.sv
 fakeram7_128x64.sv
 fakeram7_64x256.sv
 fakeregfile_128x64.sv
+lst_store_fill.sv
+lst_store_copy.sv
+lst_store_seed.sv
 lst_store_reader.sv
 lst_store.sv
 lst_shifter.sv

@@ -108,19 +108,10 @@ module lst_store_fv
 
   // TURNS
   // A reader that keeps asking gets a lookup port and each bank of its copy
-  // before it has waited as many cycles as the copy has readers. Its wait
-  // plus its place after the arbiter's pointer stays below that count, which
-  // makes the bound inductive.
-  function automatic int unsigned copy_place(input int unsigned reader);
-    int unsigned place = 0;
-    for (int unsigned r = 0; r < reader; r++) begin
-      if (reader_copy(COPIES, LANE_READERS, r) == reader_copy(COPIES, LANE_READERS, reader)) begin
-        place++;
-      end
-    end
-    return place;
-  endfunction
-
+  // before it has waited as many cycles as the copy has readers. A bank
+  // grant is its arbiter's grant and a lookup grant includes it, so the
+  // bound follows from the arbiter's own bound, which the checker bound into
+  // lst_rr_arb makes inductive. Two steps of induction tie the two waits.
   function automatic int unsigned copy_share(input int unsigned reader);
     int unsigned share = 0;
     for (int unsigned r = 0; r < READERS; r++) begin
@@ -132,14 +123,11 @@ module lst_store_fv
   endfunction
 
   for (genvar r = 0; r < READERS; r++) begin : g_turn
-    localparam int unsigned C = reader_copy(COPIES, LANE_READERS, r);
     localparam int unsigned SHARE = copy_share(r);
-    localparam int unsigned PLACE = copy_place(r);
 
     logic [2:0]      want;  // lookup, bank 0, bank 1
     logic [2:0]      served;
     logic [2:0][3:0] wait_q;
-    logic [2:0][3:0] rank;
     logic [2:0]      turn_ok;
 
     assign want   = {u_store.reader_req[r], u_store.lookup_need[r] != '0};
@@ -151,34 +139,9 @@ module lst_store_fv
       end
     end
 
-    if (SHARE > 1) begin : g_shared
-      logic [2:0][SHARE-1:0] mask;
-      logic [2:0][      3:0] start;  // first requester in turn
-
-      assign mask = {
-        u_store.g_copy[C].g_port[1].g_arb.u_arb.priority_mask,
-        u_store.g_copy[C].g_port[0].g_arb.u_arb.priority_mask,
-        u_store.g_copy[C].g_lookup_arb.u_arb.priority_mask
-      };
-
-      for (genvar a = 0; a < 3; a++) begin : g_arb
-        always_comb begin
-          start[a] = 4'(SHARE);
-          for (int s = SHARE - 1; s >= 0; s--) begin
-            if (mask[a][s]) start[a] = 4'(s);
-          end
-        end
-
-        assign rank[a] = (4'(PLACE) >= start[a]) ? 4'(PLACE) - start[a]
-                                                  : 4'(PLACE + SHARE) - start[a];
-        assign turn_ok[a] = (start[a] < 4'(SHARE)) && (mask[a] == ({SHARE{1'b1}} << start[a]))
-            && ((wait_q[a] == '0) || (wait_q[a] + rank[a] < 4'(SHARE)))
-            && (!want[a] || served[a] || (wait_q[a] + 4'd1 < 4'(SHARE)));
-      end
-    end else begin : g_alone
-      assign rank = '0;
-      assign turn_ok = {!want[2] || served[2], !want[1] || served[1], !want[0] || served[0]}
-          & {wait_q[2] == '0, wait_q[1] == '0, wait_q[0] == '0};
+    for (genvar a = 0; a < 3; a++) begin : g_port
+      assign turn_ok[a] = (wait_q[a] < 4'(SHARE))
+          && (!want[a] || served[a] || (wait_q[a] + 4'd1 < 4'(SHARE)));
     end
 
     p_turn :

@@ -84,7 +84,7 @@
           u_store.g_reader[r].u_reader.g_chain[0].u_chain_fifo.count
         }),
         .lookup_wait(u_store.g_reader[r].u_reader.lookup_wait_q),
-        .lookup_buf(u_store.g_copy[C].lookup_buf_q),
+        .lookup_buf(u_store.g_copy[C].u_copy.lookup_buf_q),
         .lookup_entry({
           u_store.g_reader[r].u_reader.lookup_head[1],
           u_store.g_reader[r].u_reader.lookup_remain[1],
@@ -127,9 +127,9 @@
         }),
         .grant(u_store.reader_grant[r]),
         .fresh(u_store.fresh[r]),
-        .read_hit(u_store.g_copy[C].read_hit),
-        .read_next(u_store.g_copy[C].read_next),
+        .read_hit(u_store.copy_hit[C]),
+        .read_next(u_store.copy_next[C]),
         .read_end(u_store.g_copy[C].read_last_q),
-        .read_buf(u_store.g_copy[C].read_buf_q)
+        .read_buf(u_store.g_copy[C].u_copy.read_buf_q)
     );
   end

@@ -70,7 +70,7 @@ module lst_store_view
     for (genvar b = 0; b < 2; b++) begin : g_seed
       for (genvar i = 0; i < HITS; i++) begin : g_hit
         if (SEED_LIST) begin : g_list
-          assign seed_state[b][i] = lst_store.g_seed.g_buf[b].u_ram.g_flops.mem[i];
+          assign seed_state[b][i] = lst_store.g_seed.u_seed.g_buf[b].u_ram.g_flops.mem[i];
         end else begin : g_none
           assign seed_state[b][i] = '0;
         end
@@ -91,7 +91,7 @@ module lst_store_view
           logic [2*IW-1:0] entry;
 
           assign entry = (stage_here && (stage_bin == BW'(k))) ? stage_entry
-              : lst_store.g_copy[c].g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
+              : lst_store.g_copy[c].u_copy.g_buf[b].g_bank[k%2].u_table.g_flops.mem[k/2];
           assign head_state[b][k] = entry[2*IW-1:IW];
           assign remain_state[b][k] = entry[IW-1:0];
         end
@@ -100,7 +100,7 @@ module lst_store_view
           for (genvar i = 0; i < HITS; i++) begin : g_hit
             assign word_state[b][p][i] =
                 (stage_here && (stage_bank == 1'(p)) && (stage.id == ID_W'(i))) ? stage_word
-                : lst_store.g_copy[c].g_buf[b].g_bank[p].u_ram.g_flops.mem[i];
+                : lst_store.g_copy[c].u_copy.g_buf[b].g_bank[p].u_ram.g_flops.mem[i];
           end
         end
       end
@@ -148,10 +148,10 @@ bind lst_store lst_store_view #(
     .clear_buf   (clear_buf),
     .stage_valid (stage_valid_q),
     .stage       (stage_q),
-    .stage_bin   (stage_bin),
-    .stage_bank  (stage_bank),
-    .stage_entry (stage_new),
-    .stage_word  (stage_word),
+    .stage_bin   (stage_q.bin[$clog2(CFG.bin_count)-1:0]),
+    .stage_bank  (stage_q.bin[0]),
+    .stage_entry (g_copy[0].u_copy.g_fill.stage_new),
+    .stage_word  (update_word),
     .bitmap_state(bitmap_q),
     .hits_state  (hits_q)
 );

@@ -34,6 +34,9 @@ cutpoint -noscopeinfo w:*.u_way.g_part?*?.phi_part w:*.u_way.g_part?*?.z_part
 ../../../rtl/macro/fakeram7_128x64.sv
 ../../../rtl/macro/fakeram7_64x256.sv
 ../../../rtl/macro/fakeregfile_128x64.sv
+../../../rtl/store/lst_store_fill.sv
+../../../rtl/store/lst_store_copy.sv
+../../../rtl/store/lst_store_seed.sv
 ../../../rtl/store/lst_store_reader.sv
 ../../../rtl/store/lst_store.sv
 ../../../rtl/engine/lst_shifter.sv

@@ -7,6 +7,9 @@
 ../../../rtl/macro/fakeram7_128x64.sv
 ../../../rtl/macro/fakeram7_64x256.sv
 ../../../rtl/macro/fakeregfile_128x64.sv
+../../../rtl/store/lst_store_fill.sv
+../../../rtl/store/lst_store_copy.sv
+../../../rtl/store/lst_store_seed.sv
 ../../../rtl/store/lst_store_reader.sv
 ../../../rtl/store/lst_store.sv
 ../../formal/store/lst_store_shadow.sv

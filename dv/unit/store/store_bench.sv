@@ -425,7 +425,7 @@ module store_bench
       if (rst_n) begin
         for (int p = 0; p < 2; p++) begin
           int served;
-          if (u_store.g_copy[c].read_en[p]) begin
+          if (u_store.copy_read[c][p]) begin
             if (window_first[c] < 0) window_first[c] = cycle;
             window_final[c] = cycle;
             bank_reads[c][p]++;
@@ -434,13 +434,13 @@ module store_bench
           for (int r = 0; r < READERS; r++) begin
             if (copy_of(r) == c) served += int'(u_store.reader_grant[r][p]);
           end
-          if (served != $countones(u_store.g_copy[c].bank_grant[p])) begin
+          if (served != $countones(u_store.g_copy[c].u_copy.bank_grant[p])) begin
             error($sformatf(
                   "copy %0d bank %0d granted %0d readers, its own readers hold %0d",
                   c,
                   p,
                   $countones(
-                      u_store.g_copy[c].bank_grant[p]
+                      u_store.g_copy[c].u_copy.bank_grant[p]
                   ),
                   served
                   ));
@@ -483,7 +483,7 @@ module store_bench
   longint                   shared_reads;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_copy_read
-    assign copy_read[c] = u_store.g_copy[c].read_en;
+    assign copy_read[c] = u_store.copy_read[c];
   end
 
   always @(posedge clk) begin
@@ -495,6 +495,31 @@ module store_bench
         reading = 0;
         for (int c = 0; c < COPIES; c++) reading += int'(copy_read[c][p]);
         if (reading >= 2) shared_reads <= shared_reads + 1;
+      end
+    end
+  end
+
+  // Cycles in which another copy reads the address or looks up the row that
+  // copy 0 does, where the store compares the two copies
+  longint same_reads;
+  longint same_lookups;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      same_reads   <= 0;
+      same_lookups <= 0;
+    end else begin
+      for (int c = 1; c < COPIES; c++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (u_store.copy_read[c][p] && u_store.copy_read[0][p]
+              && u_store.copy_read_addr[c][p] == u_store.copy_read_addr[0][p]) begin
+            same_reads <= same_reads + 1;
+          end
+          if (u_store.copy_lookup[c][p] && u_store.copy_lookup[0][p]
+              && u_store.copy_lookup_row[c][p] == u_store.copy_lookup_row[0][p]) begin
+            same_lookups <= same_lookups + 1;
+          end
+        end
       end
     end
   end
@@ -1255,6 +1280,13 @@ module store_bench
       $display("%s: two copies of one bank read together in %0d bank cycles", NAME, shared_reads);
       if (shared_reads == 0) error("no cycle with two copies of one bank reading");
       end_test("two copies of one bank read together", mark);
+
+      begin_test(mark);
+      $display("%s: copies compared on %0d reads of one address and %0d lookups of one row",
+               NAME, same_reads, same_lookups);
+      if (same_reads == 0) error("no read of one address by two copies to compare");
+      if (same_lookups == 0) error("no lookup of one row by two copies to compare");
+      end_test("copies compared on common reads", mark);
     end
     finish_sequence();
   end
