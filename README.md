@@ -154,7 +154,7 @@ bins, 8 roads, 8 hits, 8 candidates, two lanes):
 | Property | Task | Result |
 |---|---|---|
 | lst_pse reports each set road exactly once, in ascending order, across halts and stalls | pse/pse | proved, unbounded (abc pdr), 41 s |
-| A 16-bin, 8-hit store returns every hit of a bin exactly once (3 readers on 2 copies, one a projection reader with two-hit responses), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy | store/store:read_shape, read_turn, read_r0 to read_r2b1 (11 tasks) | proved, unbounded (k-induction, smtbmc bitwuzla), 17 to 164 s a task |
+| A 16-bin, 8-hit store returns every hit of a bin exactly once (3 readers on 2 copies, one a projection reader with two-hit responses), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy (read_turn with a checker bound into lst_rr_arb, at depth 2) | store/store:read_shape, read_turn, read_r0 to read_r2b1 (11 tasks) | proved, unbounded (k-induction, smtbmc bitwuzla), 31 to 513 s a task on a loaded machine |
 | The fill buffer and the processing buffer are never the same, with free inputs on six links | evseq/evseq | proved, unbounded (abc pdr), 53 s |
 | A running engine that is cut sends its end marker within 7 cycles | complete/complete:engine_a_cut, engine_b_cut and both with _two_ways | proved, unbounded (abc pdr), 177 to 247 s |
 | An uncut running engine never goes more than 8 cycles without a move | complete/complete:engine_a_gap, engine_b_gap and both with _two_ways | bounded, depth 36 (abc bmc3), 329 to 383 s |
@@ -520,8 +520,8 @@ are fixed and pass. In short:
   Weaknesses found by reading the RTL at sign-off: the deal's valid depends
   on the ready of lst_expand_par, some logic is synthesized only for
   assertions and the performance probe, some assertions reach into
-  submodules by name or cannot fail, and lst_project_way and lst_store are
-  long, with the prediction formula and a few helpers written twice.
+  submodules by name or cannot fail, and lst_project_way is long, with the
+  prediction formula and a few helpers written twice.
 
 ## Design
 
