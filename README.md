@@ -167,7 +167,7 @@ bins, 8 roads, 8 hits, 8 candidates, two lanes):
 | Property | Task | Result |
 |---|---|---|
 | lst_pse reports each set road exactly once, in ascending order, across halts and stalls | pse/pse | proved, unbounded (abc pdr), 41 s |
-| A 16-bin, 8-hit store returns every hit of a bin exactly once (3 readers on 2 copies, one a projection reader with two-hit responses), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy | store/store:read_shape, read_turn, read_r0 to read_r2b1 (11 tasks) | proved, unbounded (k-induction, smtbmc bitwuzla), 17 to 164 s a task |
+| A 16-bin, 8-hit store returns every hit of a bin exactly once (3 readers on 2 copies, one a projection reader with two-hit responses), and a reader that keeps asking gets a lookup port and each bank within R - 1 cycles for R readers on its copy (read_turn with a checker bound into lst_rr_arb, at depth 2) | store/store:read_shape, read_turn, read_r0 to read_r2b1 (11 tasks) | proved, unbounded (k-induction, smtbmc bitwuzla), 31 to 513 s a task on a loaded machine |
 | The fill buffer and the processing buffer are never the same, with free inputs on six links | evseq/evseq | proved, unbounded (abc pdr), 53 s |
 | A running engine that is cut sends its end marker within 7 cycles | complete/complete:engine_a_cut, engine_b_cut and both with _two_ways | proved, unbounded (abc pdr), 177 to 247 s |
 | An uncut running engine never goes more than 8 cycles without a move | complete/complete:engine_a_gap, engine_b_gap and both with _two_ways | bounded, depth 36 (abc bmc3), 329 to 383 s |
@@ -554,9 +554,8 @@ are fixed and pass. In short:
   Weaknesses found by reading the RTL at sign-off. The deal's valid depends
   on the ready of lst_expand_par. Some logic is synthesized only for
   assertions and the performance probe. The assertions of lst_lane and
-  lst_engine reach into submodules by name, while those of lst_store name
-  only its own generate scopes, and a few assertions cannot fail. The store
-  relies on assertions in its callers for some read rules. lst_store.sv,
+  lst_engine reach into submodules by name, the store's harnesses and bench
+  read its internal flops by name, and a few assertions cannot fail.
   lst_project_way.sv and lst_engine.sv are past the split rule of about 600
   lines of logic when their assertions are counted, and the prediction
   formula and a few helpers are written twice.
