@@ -416,8 +416,9 @@ run and every proof task passed.
        38,396 cells. pnr-unit-project_search passes (7,674 cells, 0 DRC, no
        negative slack). pnr-unit-project_way stopped twice in hold repair at
        clock tree synthesis (-140.4 ps, then -216.8 ps with the seed queue in
-       its layout top), and pnr-unit-project has not been started
-       (pnr/units).
+       its layout top), and pnr-unit-project stopped once there (-239.2 ps
+       after repair, on inputs timed from the ideal edge against 279 to
+       624 ps of clock network latency) (pnr/units).
    * - R20. Default build, seed hit 0 has three triplets and all fail the
        R-z filter. If no item carries a count, zero items cannot be told
        from items not yet made, and the prefix either waits until the cut
@@ -547,8 +548,8 @@ run and every proof task passed.
        (``make pnr-unit-project_search``, ``make pnr-unit-project_way``,
        ``make pnr-unit-project``), outside CI.
      - The search layout passes (7,674 cells). The way layout stopped twice
-       in hold repair at clock tree synthesis, and the lst_project layout has
-       not been started (pnr/units). synth-unit-project_way gave 45,034 cells before
+       in hold repair at clock tree synthesis, and the lst_project layout
+       stopped once at the same step (pnr/units). synth-unit-project_way gave 45,034 cells before
        the change and 58,647 after it, with 12 shared job and result slots
        per search (separate queues gave 63,790). The way is past 55,000
        cells, so the flow now lays out one search (7,447 cells) and places

@@ -156,7 +156,7 @@ out the same.
 | Line and branch coverage, cover points | 90%, every point hit | 99.4% of lines (2,612 of 2,629) and 98.0% of branches (1,054 of 1,075) over the runs of all five builds and the unit tests, every cover point hit | included in the same figure | `make coverage` |
 | Drawn one-line mutants | 30, at most two waived | 30 live rows, 28 killed, m26 proved equivalent by eqy, m04 waived | one table for the design | `make mutants` |
 | Proofs at small sizes | proved, a bounded proof with its depth | see the proof table below | the same proofs (`CFG_FORMAL`) | `make formal` |
-| Layout at reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met: 5 of 9 units pass, lst_store misses hold at BC by 5.8 ps, lst_project_way stopped in hold repair at clock tree synthesis, lst_expand has not finished and lst_project has not been started (see Layout) | the store at this build's 10 readers on 3 copies has not been laid out | `make pnr-unit-<unit>` |
+| Layout at reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met: 5 of 9 units pass, lst_store misses hold at BC by 5.8 ps, lst_project_way and lst_project stopped in hold repair at clock tree synthesis, lst_expand has not finished (see Layout) | the store at this build's 10 readers on 3 copies has not been laid out | `make pnr-unit-<unit>` |
 | Gate-level test | one top-level test on the netlist, and every control output known after reset from X | not run on this build's stages (syn/netlist-default) | passed at `CFG_NETLIST` (this build's stages at reduced sizes, one way and one read copy) on the landed RTL | `make netlist-test` |
 | Full-size synthesis and timing at 2.78 ns | no failing endpoint | 1,603,466 cells, worst setup slack +381.8 ps at WC, no failing endpoint, on the RTL before the evseq and seed-table fixes (see Synthesis) | 2,250,453 cells, +727.4 ps, no failing endpoint, the same RTL | `make synth`, `make synth-unit-top_minimal` |
 | `.ci/run` wall time on 8 cores | aimed at half an hour | not met: make took 2,787 s (46 min) | one run for both builds | `.ci/run` |
@@ -256,7 +256,7 @@ top_no_rz/item_limit checks a seed hit of exactly 1,023 items and one of
 | lst_expand | | | | | | not finished, stopped twice in detailed routing |
 | lst_project_search, one layer search | 7,674 | +669.4 / +1430.3 ps | +5.0 / +13.9 ps | 0 | 3.0 GB | pass, 1,270 s |
 | lst_project_way, three searches as macros | 37,056 / 47,910 | | **-216.8** ps after hold repair (CTS) on the current layout top, -140.4 ps before the seed queue | | 1.1 GB | fail, stopped twice in hold repair at clock tree synthesis |
-| lst_project, P = 1, three searches as macros | | | | | | not run |
+| lst_project, P = 1, three searches as macros | 50,750 | | **-519.5** ps before hold repair (CTS), **-239.2** ps when the repair stopped | | 1.3 GB | fail, stopped once in hold repair at clock tree synthesis |
 
 The pse and align runs were made with their tables on pins, before the
 layout tops held them in flops. Their RTL has not changed since. The coinc
@@ -323,8 +323,32 @@ neither way run was placed past CTS or routed:
   macro's pin against an input timed from the ideal edge. In the engine
   these responses leave the store readers' flops.
 
-Both misses are listed, the current layout top's last. The way has not been laid out with
-its read responses from flops, and lst_project has not been started.
+Both misses are listed, the current layout top's last. The layout tops of
+the way and of lst_project now also put a two-entry queue (`lst_fifo`) on
+each read response port, so that the responses enter the searches from
+flops, as they leave the store readers' flops in the engine. The way has
+not been laid out since.
+
+`make pnr-unit-project` (50,750 cells after synthesis, with the seed and
+response queues) then stopped once at the same place, 2,155 s into the run
+with a 1.3 GB peak. Before hold repair 5,125 endpoints missed hold, worst
+-519.5 ps at WC and -387.5 ps at BC. The repair added 11,373 buffers, reached
+the resizer's buffer limit at -239.2 ps and failed. Every failing endpoint is
+a flop or macro pin fed from an input port: the flops that stand in for the
+engine tables and bitmaps, the response and seed queues, and the
+asynchronous reset pins. The clock tree of the unit's 5,805 flop sinks is
+five to six buffers deep, and a report of the CTS result (outside the make
+targets) gives a network latency of 279 to 624 ps at WC, while an input's
+minimum delay (40 ps) is timed from the ideal clock edge. A flop in front of
+the unit does not help, because it sits at the same latency. A CTS run
+outside the make targets with `CTS_BUF_DISTANCE=150` cut the tree to two or
+three buffers but left the latency at 312 to 629 ps, so the miss is the
+distance from the clock pin across a 220 um outline, not the tree depth.
+In the chip the neighbours' flops are on the same tree; a unit layout that
+passes needs a clock entry and floorplan that keep the input-facing flops
+near the root, or the port delays would have to be referred to the
+propagated clock, which the layout targets do not allow. The store at 10
+readers on 3 copies has not been run.
 
 ### Synthesis
 
@@ -508,8 +532,9 @@ are fixed and pass. In short:
 - pnr/units. The layer search passes. lst_expand was stopped twice by the
   out-of-memory killer. lst_project_way stopped twice in hold repair at
   clock tree synthesis (-140.4 ps, then -216.8 ps on the current layout
-  top, input ports straight into macros).
-  lst_project has not been started.
+  top, input ports straight into macros). lst_project stopped once there
+  (-239.2 ps after repair, -519.5 ps before it): the clock network latency
+  of 279 to 624 ps against inputs timed from the ideal edge.
 - pnr/store. The store has not been laid out at the minimal build's 10
   readers on 3 copies (38,396 cells). The last store layout missed hold at
   BC by 5.8 ps.
