@@ -2,7 +2,8 @@
 module lst_deal
   import lst_pkg::*;
 #(
-    parameter lst_cfg_t CFG = CFG_DEFAULT
+    parameter lst_cfg_t    CFG  = CFG_DEFAULT,
+    parameter int unsigned ROOM = 4 + CFG.seed_fifo_depth  // lst_expand_par registers and seed queue
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,7 @@ module lst_deal
     input  lst_triplet_t [CFG.lanes-1:0] lane_out,
     input  logic         [CFG.lanes-1:0] lane_held,
 
-    // items into the seed-parameter stage of each way
+    // items into the seed-parameter stage of each way; the ready is only checked
     output logic         [CFG.proj_ways-1:0]                merge_valid,
     input  logic         [CFG.proj_ways-1:0]                merge_ready,
     output lst_triplet_t [CFG.proj_ways-1:0]                merge,
@@ -29,7 +30,7 @@ module lst_deal
   localparam int unsigned WAYS = CFG.proj_ways;
   localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned BACKLOG_W = $clog2(CFG.seed_fifo_depth) + 3;  // par stage and seed queue
+  localparam int unsigned BACKLOG_W = $clog2(ROOM + 1);
 
   logic [LANES-1:0] lane_bare;  // a bare end marker, taken without a way
   logic [LANES-1:0] lane_req;  // offers an item to the ways
@@ -39,22 +40,32 @@ module lst_deal
   logic [LANE_W-1:0] lane_next;  // round-robin start
   logic [LANE_W-1:0] lane_next_d;
   logic [WAYS-1:0][BACKLOG_W-1:0] backlog;  // items between deal and project
+  logic [WAYS-1:0] way_open;  // backlog below ROOM
   logic [WAYS-1:0][WAY_W-1:0] way_rank;  // 0 least loaded, a cycle late
   int unsigned way_pos[WAYS];  // place among the ready ways by rank
 
   // DEAL
-  // Up to P items a cycle, each to its own ready way. The k-th offering
-  // lane from the round-robin pointer gets the k-th ready way in a ranking
+  // Up to P items a cycle, each to its own open way. The k-th offering
+  // lane from the round-robin pointer gets the k-th open way in a ranking
   // of the backlogs, least loaded first, whatever the seed hit. The ranking
   // is registered and so lags the backlog by a cycle. A lane offers only
   // while it holds a slot of the seed hit table, and a bare end marker is
   // taken then without a way.
+  //
+  // A way is open while its backlog is below ROOM, the registers of its
+  // seed-parameter stage plus its seed queue. That stage is ready exactly
+  // then, so the deal never reads merge_ready and no valid here waits on
+  // the seed queue count behind the stage.
   for (genvar i = 0; i < LANES; i++) begin : g_lane_item
     assign lane_bare[i] = lane_out[i].none;
   end
 
   assign lane_req  = lane_out_valid & lane_held & ~lane_bare;
   assign lane_take = lane_out_valid & lane_out_ready;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way_open
+    assign way_open[w] = (backlog[w] < BACKLOG_W'(ROOM));
+  end
 
   function automatic int unsigned lane_distance(input int unsigned lane,
                                                 input logic [LANE_W-1:0] start);
@@ -65,7 +76,7 @@ module lst_deal
     for (int w = 0; w < WAYS; w++) begin
       way_pos[w] = 0;
       for (int v = 0; v < WAYS; v++) begin
-        if (merge_ready[v] && way_rank[v] < way_rank[w]) way_pos[w]++;
+        if (way_open[v] && way_rank[v] < way_rank[w]) way_pos[w]++;
       end
     end
     for (int i = 0; i < LANES; i++) begin
@@ -80,7 +91,7 @@ module lst_deal
 
   for (genvar w = 0; w < WAYS; w++) begin : g_deal
     for (genvar i = 0; i < LANES; i++) begin : g_lane
-      assign way_grant[w][i] = merge_ready[w] && lane_req[i] && (lane_order[i] == way_pos[w]);
+      assign way_grant[w][i] = way_open[w] && lane_req[i] && (lane_order[i] == way_pos[w]);
     end
 
     always_comb begin
@@ -126,7 +137,7 @@ module lst_deal
         lane_next <= '0;
       end else begin
         for (int w = 0; w < WAYS; w++) begin
-          backlog[w] <= backlog[w] + BACKLOG_W'(merge_valid[w] && merge_ready[w])
+          backlog[w] <= backlog[w] + BACKLOG_W'(merge_valid[w])
               - BACKLOG_W'(trip_valid[w] && trip_ready[w]);
         end
         lane_next <= lane_next_d;
@@ -139,20 +150,23 @@ module lst_deal
   // DEAL CHECKS
   // Each way takes at most one item a cycle and only when ready, each lane
   // item goes to at most one way, and every item taken from a lane enters a
-  // way, bare end markers aside.
+  // way, bare end markers aside. The open flag must match the stage's ready
+  // in both directions, or the deal loses items or rate.
   for (genvar w = 0; w < WAYS; w++) begin : g_way_check
     a_backlog_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      backlog[w] != '1 && !(backlog[w] == '0 && trip_valid[w] && trip_ready[w]));
+      backlog[w] <= BACKLOG_W'(ROOM) && !(backlog[w] == '0 && trip_valid[w] && trip_ready[w]));
     a_way_one_item :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_grant[w]));
     a_way_ready :
     assert property (@(posedge clk) disable iff (!rst_n) merge_valid[w] |-> merge_ready[w]);
-    // A ready way left out is never less loaded than a way dealt to
+    a_way_open :
+    assert property (@(posedge clk) disable iff (!rst_n) way_open[w] == merge_ready[w]);
+    // An open way left out is never less loaded than a way dealt to
     for (genvar v = 0; v < WAYS; v++) begin : g_other
       a_least_loaded :
       assert property (@(posedge clk) disable iff (!rst_n)
-        merge_valid[w] && merge_ready[v] && !merge_valid[v] |-> way_rank[w] < way_rank[v]);
+        merge_valid[w] && way_open[v] && !merge_valid[v] |-> way_rank[w] < way_rank[v]);
       if (v < w) begin : g_apart
         a_rank_apart :
         assert property (@(posedge clk) disable iff (!rst_n) way_rank[w] != way_rank[v]);
@@ -190,11 +204,11 @@ module lst_deal
   ) == (($countones(
       lane_req
   ) < $countones(
-      merge_ready
+      way_open
   )) ? $countones(
       lane_req
   ) : $countones(
-      merge_ready
+      way_open
   )));
 `endif
 

@@ -368,6 +368,7 @@ module lst_way_check
     logic         [PTR_W-1:0] wr_ptr;
     count_t                   queued;
     logic                     queue_shape;
+    count_t                   backlog;
 
     assign rd_ptr = lst_engine.g_seed_q[w].u_seed_q.rd_ptr;
     assign wr_ptr = lst_engine.g_seed_q[w].u_seed_q.wr_ptr;
@@ -405,6 +406,12 @@ module lst_way_check
 
     assign item_held[w] = slot_item_hit != '0;
 
+    // The deal opens a way from its backlog alone, so the backlog must count
+    // the way's slots exactly
+    assign backlog = count_t'(lst_engine.u_deal.backlog[w]);
+
+    a_way_backlog :
+    assert property (@(posedge clk) disable iff (!rst_n) backlog == count_t'($countones(slot_valid)));
     a_queue_shape :
     assert property (@(posedge clk) disable iff (!rst_n) queue_shape);
     a_way_count :

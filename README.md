@@ -369,10 +369,12 @@ its worst projection path from a layer search's issue pointer to a store
 register file's read address (+1493.7 ps). Yosys took 2 h 53 min, 77 min of
 it in ABC, and peaked at 6.8 GB.
 
-Both runs were made on the RTL before two later fixes: the sequencer keeps a
-buffer's owning tag after its event has left (lst_evseq), and the seed table
-resets its slot state (lst_seed_table, inside lst_engine). Both are small
-beside their units. The worst path of the whole design runs from the
+Both runs were made on the RTL before three later fixes: the sequencer keeps
+a buffer's owning tag after its event has left (lst_evseq), the seed table
+resets its slot state (lst_seed_table, inside lst_engine), and the deal
+opens a way from its own backlog count instead of the ready of
+lst_expand_par (lst_deal, inside lst_engine). All three are small beside
+their units. The worst path of the whole design runs from the
 fitter's bank select through the register read mux to `pslverr`, which is
 timed against an output delay of a quarter period. The worst engine path
 runs from a lane's triplet queue pointer through the deal to the seed
@@ -516,9 +518,8 @@ are fixed and pass. In short:
 - spec/long-outage. A buffer stays owned by its last tag, so after an outage
   of more than 127 events a resynchronized link is refused until the tags
   come back within 127 of the owning tags, up to about 128 event periods.
-- rtl/deal-ready, rtl/check-logic, rtl/hier-asserts, rtl/long-files.
-  Weaknesses found by reading the RTL at sign-off: the deal's valid depends
-  on the ready of lst_expand_par, some logic is synthesized only for
+- rtl/check-logic, rtl/hier-asserts, rtl/long-files. Weaknesses found by
+  reading the RTL at sign-off: some logic is synthesized only for
   assertions and the performance probe, some assertions reach into
   submodules by name or cannot fail, and lst_project_way and lst_store are
   long, with the prediction formula and a few helpers written twice.
