@@ -356,17 +356,21 @@ Full-size synthesis of `lst_top` (ASAP7, WC corner at 2.78 ns, before
 placement, data pins only, reset arcs cut). Each unit keeps one level of
 hierarchy so that the report can name it.
 
-Both runs were made on the RTL before two later fixes, and neither build
+Both runs were made on the RTL before later changes, and neither build
 has been synthesized at full size since:
 
 - Commit 616fcd0 makes lst_evseq keep a buffer's owning tag after its event
   has left, with a separate in-use bit per buffer.
 - Commit fd20d3d makes lst_seed_table (inside lst_engine) reset its slot
   counts, close and limit flags, seed indices and lane slot numbers.
+- lst_deal (inside lst_engine) opens a way from its own backlog count
+  instead of the ready of lst_expand_par.
+- lst_store is split into fill, read-copy and seed-list units, with the
+  same function.
 
-Both are small beside their units. The only later RTL change, commit
-462b754, rewrites an assertion of lst_evseq, which synthesis does not read,
-and reformats two lines.
+The first three are small beside their units. Commit 462b754 rewrites an
+assertion of lst_evseq, which synthesis does not read, and reformats two
+lines.
 
 | Build | Run | Cells | Macros | Area | Worst setup slack WC | Wall time |
 |---|---|---|---|---|---|---|
@@ -575,9 +579,8 @@ are fixed and pass. In short:
 - syn/netlist-default. The gate-level test runs a reduced top with the
   minimal build's stages, so the default build's fitter, R-z filter and
   duplicate removal have no gate-level run.
-- rtl/deal-ready, rtl/check-logic, rtl/hier-asserts, rtl/long-files.
-  Weaknesses found by reading the RTL at sign-off. The deal's valid depends
-  on the ready of lst_expand_par. Some logic is synthesized only for
+- rtl/check-logic, rtl/hier-asserts, rtl/long-files.
+  Weaknesses found by reading the RTL at sign-off. Some logic is synthesized only for
   assertions and the performance probe. The assertions of lst_lane and
   lst_engine reach into submodules by name, the store's harnesses and bench
   read its internal flops by name, and a few assertions cannot fail.
