@@ -172,11 +172,13 @@ module lst_csr
   assign pready  = rst_n;
   assign access  = psel && penable && pready;
 
-  // FIT_STAGE takes no write while a row read may still land in it
+  // FIT_STAGE takes no write while a row read may still land in it. A
+  // commit waits for the row command too, so that a swap never activates a
+  // bank that a row write has not finished.
   always_comb begin
     wr_err = !mapped || read_only || (pstrb != 4'hF);
     if (is_table && protect) wr_err = 1'b1;
-    if (region == RG_COMMIT && protect) wr_err = 1'b1;
+    if (region == RG_COMMIT && (protect || cmd_busy)) wr_err = 1'b1;
     if (region == RG_FIT_CMD && (protect || cmd_busy || (pwdata[16] && pwdata[17]))) begin
       wr_err = 1'b1;
     end
@@ -429,6 +431,8 @@ module lst_csr
   assert property (@(posedge clk) disable iff (!rst_n) wr_en && is_table |-> !protect);
   a_shadow_stable_protected :
   assert property (@(posedge clk) disable iff (!rst_n) protect |=> $stable(shadow_image));
+  a_no_bind_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_busy |-> !bind_now);
   a_coef_inactive_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     coef_req_valid |-> coef_req.bank != fit_shadow.bank);

@@ -1068,6 +1068,68 @@ module tb_csr;
     read_expect(A_STATUS, "after protected command");
   endtask
 
+  // A commit is refused while a row command is busy, whether it would apply
+  // at once or stay pending, and taken once the command is done
+  task automatic test_commit_busy();
+    apb_op_t                 ops   [$];
+    logic    [FIT_ROW_W-1:0] row;
+    int                      set;
+    int                      param;
+    logic                    at_once;
+
+    for (int n = 0; n < 4; n++) begin
+      set         = $urandom_range(0, 63);
+      param       = $urandom_range(0, 3);
+      fit_latency = 3;
+      ack_writes  = n[0];
+      at_once     = n[1];
+      for (int i = 0; i < 12; i++) begin
+        write_expect(A_FIT_STAGE + 4 * i, $urandom, 1'b0, "stage word");
+        row[18*i+:18] = value[A_FIT_STAGE+4*i][17:0];
+      end
+
+      @(negedge clk);
+      idle = at_once;
+      ops.delete();
+      ops.push_back(op(1'b1, A_FIT_CMD, 32'h0001_0000 | (param << 8) | set));
+      ops.push_back(op(1'b1, A_COMMIT, 32'h3));
+      ops.push_back(op(1'b1, A_COMMIT, 32'h0));
+      ops.push_back(op(1'b0, A_STATUS, 0));
+      apb_burst(ops);
+      value[A_FIT_CMD] = (param << 8) | set;
+      check(!ops[0].err, "row write before the commit");
+      check(ops[1].err, $sformatf("commit refused while the row write is busy (at once %0b)",
+                                  at_once));
+      check(ops[2].err, "commit without bit 0 refused while busy");
+      check(ops[3].rdata == {16'd0, exp_version, 4'd0, exp_bank, 3'b000}, $sformatf(
+            "refused commit has no effect: status 0x%08h", ops[3].rdata));
+      repeat (4) @(negedge clk);
+      check(fit_shadow.bank == exp_bank && !commit_pending && tab_version == exp_version,
+            "bank and version kept after the refused commit");
+      read_expect(A_STATUS, "row write done");
+
+      write_expect(A_COMMIT, 32'h3, 1'b0, "commit after the row write");
+      if (at_once) begin
+        exp_version = exp_version + 1;
+      end else begin
+        exp_pending = 1'b1;
+        exp_protect = 1'b1;
+        read_expect(A_STATUS, "commit after the row write pending");
+        bind_commit(1'b1);
+        exp_pending = 1'b0;
+        exp_protect = 1'b0;
+      end
+      exp_bank = !exp_bank;
+      idle     = 1'b0;
+      @(negedge clk);
+      read_expect(A_STATUS, "commit after the row write bound");
+      check(fit_shadow.bank == exp_bank && coef_mem[exp_bank][set][param] == row,
+            "the activated bank holds the whole row");
+    end
+    check(write_watched > 0, "row writes watched for a bank change");
+    check_shadows("commit against the row command");
+  endtask
+
   // One pair of engine drop counts a cycle, then time for the total to settle
   task automatic minhit_counts(input int engine_a[$], input int engine_b[$]);
     foreach (engine_a[i]) begin
@@ -1226,11 +1288,12 @@ module tb_csr;
   initial begin
     void'($urandom(SEED));
     build_table();
-    passed      = 0;
-    failed      = 0;
-    fit_latency = 3;
-    ack_writes  = 1'b1;
-    rsp_wait    = -1;
+    passed        = 0;
+    failed        = 0;
+    write_watched = 0;
+    fit_latency   = 3;
+    ack_writes    = 1'b1;
+    rsp_wait      = -1;
     foreach (coef_mem[b, s, p]) coef_mem[b][s][p] = '0;
     reset_dut(5);
 
@@ -1243,6 +1306,7 @@ module tb_csr;
     test_commit_in_flight();
     test_fit_bank();
     test_fit_rows();
+    test_commit_busy();
     test_counters();
     test_first_cycle();
     test_reset_mid_traffic();
@@ -1250,6 +1314,30 @@ module tb_csr;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_csr failed");
     $finish;
+  end
+
+  // BANK UNDER A ROW WRITE
+  // A row write is open from its request until the command is no longer
+  // busy, and its bank must stay inactive all that time
+  logic        write_open;
+  logic        write_bank;
+  int unsigned write_watched;  // cycles with a row write open
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open <= 1'b0;
+    end else begin
+      if (write_open) begin
+        write_watched++;
+        if (fit_shadow.bank == write_bank) check(1'b0, "bank activated while a row write is busy");
+      end
+      if (coef_req_valid && coef_req.write) begin
+        write_open <= 1'b1;
+        write_bank <= coef_req.bank;
+      end else if (!u_dut.cmd_busy) begin
+        write_open <= 1'b0;
+      end
+    end
   end
 
   // COMMIT VISIBILITY
