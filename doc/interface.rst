@@ -19,16 +19,32 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk``, at 360 MHz, and one active-low asynchronous
-reset, ``rst_n``. The reset is released inside the block through a
-two-flop synchronizer, so the block leaves reset on the second rising edge
-of ``clk`` after ``rst_n`` rises.
+reset, ``rst_n``. The reset takes effect as soon as ``rst_n`` falls and is
+released inside the block through a two-flop synchronizer, so the block
+leaves reset on the second rising edge of ``clk`` at which ``rst_n`` is high.
+``s_hit_tready`` and ``pready`` rise after that edge, and the first transfer
+on any port is taken at the next one.
 
 While the block is in reset, ``s_hit_tready`` and ``pready`` are low and no
 transfer is accepted, ``m_trk_tvalid`` is low, and every register, counter,
-table and buffer returns to its reset value. In the first cycle after the
-reset ends every port accepts transfers. An event in flight when reset is
-asserted is lost without output. There is no other clock domain and no
-partial reset.
+table and buffer returns to its reset value. Both buffers are free, no
+commit is pending and no row command is busy. There is no other clock
+domain and no partial reset.
+
+* A hit word offered while ``s_hit_tready`` is low is not taken and not
+  counted. The first word taken on a link is the one offered in the first
+  cycle out of reset, which may be a word held since reset. The link then
+  starts as if it had never seen a header, so its first header passes the
+  tag check and the hits, trailers and invalid words before it are framing
+  drops.
+* An APB access whose access phase falls in reset is held by ``pready`` low
+  and completes in the first cycle out of reset, against the reset values.
+* An event in flight when reset is asserted is lost without output, and so
+  are the words waiting in the output buffer. Reset can end an event's
+  output after any word, so the sink can see a header with no trailer.
+  ``m_trk_tvalid`` then falls without a transfer, as the AXI4-Stream rules
+  allow at reset, and the sink must discard the unfinished event. The first
+  output word after reset is a header.
 
 Ports
 -----
@@ -175,8 +191,11 @@ Each layer accepts or rejects each header it receives.
 * The first header after reset passes the tag check.
 * Otherwise, with ``d = (tag - last) mod 256`` where ``last`` is the tag of
   the layer's last accepted header, the header passes when ``1 <= d <= 4``.
-* A header also passes when its tag is exactly one more (mod 256) than the tag
-  of the header that the layer rejected just before it. Two consecutive tags
+* A header also passes when the layer's latest header was rejected and the
+  new tag is exactly one more (mod 256) than that header's tag. The latest
+  header may have been rejected by the tag check or by any rule below, and
+  hits, trailers and invalid words between the two do not matter. An
+  accepted header or a reset ends the rule. Two consecutive tags
   resynchronize a link after a corrupted tag or a long outage.
 * A header that passes the tag check is accepted only if its buffer
   (``tag mod 2``) is free, owned by the same tag, or owned by an older tag,
@@ -220,11 +239,16 @@ outside an open event are dropped and counted.
 Event sequencing
 ----------------
 
-Each buffer is free or owned by one tag. The first accepted header of a tag
-takes its buffer. If an older tag owned it, that event is cut. An event is
-filled when all six layers have closed it, each with a trailer or as
-malformed. A layer's close counts only if that layer opened the current owner of the
-buffer.
+Each buffer is free or owned by one tag, and both are free after reset. The
+first accepted header of a tag takes its buffer. The tag keeps owning the
+buffer after its event has left, until a header of a newer tag takes it, so a
+buffer is never free again before the next reset. An event uses its buffer
+from its first accepted header until both engines have finished it, or until
+its start if it is malformed. A header that takes a buffer whose event still
+uses it cuts that event. A take after the event has left cuts nothing. An
+event is filled when all six layers have closed it, each with a trailer or as
+malformed. A layer's close counts only if that layer opened the current owner
+of the buffer.
 
 Events are processed and output in the order in which their first headers
 were accepted. Event k starts when all of these hold:
@@ -237,7 +261,11 @@ were accepted. Event k starts when all of these hold:
 
 An event that any layer closed as malformed is not processed. It starts in
 its turn, produces no tracks, and goes out as a header and a trailer with the
-malformed flag.
+malformed flag. A malformed event that is cut before it starts goes out with
+both the malformed and the cut flag, prefixes of 0, and the per-layer
+malformed bits of the layers that closed it before the cut, and it counts in
+``TOT_MALFORMED`` and ``TOT_CUT``. Once it has started it can no longer be
+cut, because it left its buffer at its start.
 
 An event is cut when a header of a newer tag takes its buffer:
 
@@ -249,6 +277,15 @@ An event is cut when a header of a newer tag takes its buffer:
   prefixes.
 
 The buffer of an event is never filled and read at the same time.
+
+The cut point is the cycle after the one in which a link accepted the
+header that takes the buffer. The block is deterministic. The same words
+on the same cycles after reset, with the same APB accesses and the same
+``m_trk_tready``, give the same output, prefixes and counters included.
+Which seed hits are complete at the cut point depends on the arbitration
+and timing inside the block, so a check that does not time the block holds
+a cut event's prefixes and tracks to the rules of Truncation and prefixes,
+not to fixed values.
 
 Seeding
 -------
@@ -306,7 +343,8 @@ bitmap layer a first position ``first`` (0 to 127) and a 4-bit ``mask``.
   used position is set in each layer's window.
 * Road 64+e uses the positions ``127 - (first + i)`` instead. It fires when
   ``neg_en`` is set and the same condition holds. This is the other charge.
-* A position past 127 reads as empty.
+* A used position ``first + i`` past 127 reads as empty for both roads, so
+  road 64+e never reads a window position below 0.
 
 A seed hit with no road fired is counted and produces nothing.
 
@@ -749,8 +787,14 @@ Every loss inside the block leaves an output that the trailer describes.
   dropped event is counted.
 * A malformed event and an event cut before it started have prefixes of 0.
 
-A sink that holds ``m_trk_tready`` low for one event period (216 cycles)
-from the start of an event at the candidate cap loses nothing.
+A row is in use from the cycle after it enters the output buffer until the
+transfer of its last word, and it is free again in the next cycle. At most one
+row enters the buffer per cycle, and a track or a header is refused only when
+at least 383 rows are in use. So a stall of ``m_trk_tready`` for L cycles that
+starts with u rows in use loses nothing when u + L <= 382. An empty buffer
+rides out a stall of 382 cycles. A stall of one event period (216 cycles)
+loses nothing when no row of an earlier event waits at its start, because an
+event takes at most 130 rows.
 
 Error cases
 -----------
@@ -782,6 +826,8 @@ Error cases
      - rest of the seed hit dropped, prefix ended at it, flag
    * - output buffer full
      - rest of the event's tracks dropped, flag
+   * - malformed event cut before its start
+     - header and trailer with both flags, malformed and cut counters
    * - no space for an event's header and trailer
      - event dropped whole, dropped counter
    * - candidate over the chi-square cut
@@ -792,12 +838,20 @@ Error cases
 Registers
 ---------
 
-The APB4 port is 32 bits wide with no wait states. A read of an unmapped
-address returns 0 with ``pslverr``. An address that is not a multiple of 4
-is unmapped. A write is refused with ``pslverr`` and has no effect when the
-address is unmapped or read-only, when ``pstrb`` is not all ones, or when
-it writes a table register or the commit register while the shadow is
-protected.
+The APB4 port is 32 bits wide with no wait states. A write that is not
+refused acts at the rising edge of ``clk`` that ends its access phase. A
+read returns the register's value in the cycle before its access phase, so
+a read right behind a write returns the written value. A read of an
+unmapped address returns 0 with ``pslverr``. An address that is not a
+multiple of 4 is unmapped. A write is refused with ``pslverr`` and has no
+effect when
+
+* the address is unmapped or read-only, or ``pstrb`` is not all ones,
+* it writes a table register, ``FIT_STAGE``, ``FIT_CMD`` or ``COMMIT`` while
+  the shadow is protected,
+* it writes ``FIT_STAGE``, ``FIT_CMD`` or ``COMMIT`` while the fit command is
+  busy, or
+* it writes ``FIT_CMD`` with both bit 16 and bit 17 set.
 
 The tables below give every mapped address. Access is RO (a write is
 refused), RW, or W (a write acts, and a read returns 0). A field marked RO
@@ -849,12 +903,26 @@ has the newest version, so a header that joins it is never rejected for
 its version.
 
 An event is in flight from the acceptance of its first header until its end
-leaves duplicate removal. A commit written while no event is in flight applies at
-once. A pending commit that no header has bound applies in the first cycle
-in which nothing is in flight. The shadow is protected from the commit write
-until every stage has switched, that is until the bound event has reached
-duplicate removal and every layer has accepted a header of the new version.
-A layer that lost the bound event switches with a later one.
+leaves duplicate removal. A commit written while no event is in flight
+applies at once. Every stage takes the new tables at the write, STATUS shows
+the new version from the next cycle with bits 0 and 1 clear, and the shadow
+is never protected, so a table write in the next access is taken. A pending
+commit that no header has bound applies in the first cycle in which nothing
+is in flight, in the same way. The shadow is protected from the commit
+write until every stage has switched, that is until the bound event has
+reached duplicate removal and every layer has accepted a header of the new
+version. A layer that lost the bound event switches with a later one.
+
+A layer switches only at a header it accepts. While a link sends no header
+of the new version or a later one, the shadow therefore stays protected and
+table and ``COMMIT`` writes are refused. Its events meanwhile wait or are
+cut as usual. Reset ends the protection.
+
+A ``COMMIT`` write with bit 0 set requests a commit. One with bit 0 clear
+has no effect, whatever bit 1 holds. Both are refused while the shadow is
+protected or the fit command is busy (see Registers), so a commit cannot
+swap in a bank that a row write has not finished. Software waits for
+STATUS bit 2 to clear before it commits.
 
 A commit written in the same cycle as an event's first header binds to a
 later event. A header word accepted on any link in the cycle of the commit
@@ -900,8 +968,9 @@ Control and status
      - RO
      - 0
      - bit 0 commit pending, bit 1 shadow protected, bit 2 fit command busy,
-       bit 3 fit bank of the latest commit, bits 15:8 table version of the
-       latest bound commit (the old version while a commit is pending)
+       bit 3 fit bank of the latest bound commit (the old bank while a commit
+       is pending), bits 15:8 table version of the latest bound commit (the
+       old version while a commit is pending)
    * - 0x0010
      - COMMIT
      - W
@@ -936,26 +1005,63 @@ Control and status
 the configuration). Each field of ``CONFIG_COPIES`` holds the store read
 copies of its layer.
 
-A read returns the register's value in the cycle before the access phase.
-A clear of the counters wins over an update in the same cycle. A dropped
-word is added to its drop total in the third cycle after the cycle in which
-its link accepted it.
+Fit coefficient rows
+~~~~~~~~~~~~~~~~~~~~
 
 ``FIT_CMD`` with bit 16 writes the twelve staging words to row (set,
 parameter) of the inactive bank, the bank other than STATUS bit 3. With bit
-17 it reads that row into the staging words. Busy clears within 4 cycles. A
-``FIT_CMD`` write is refused when it sets both bit 16 and bit 17, while the
-command is busy, or while the shadow is protected, and a ``FIT_STAGE``
-write is refused while the command is busy. A build without the fitter has
-no coefficient RAM, so a row write is accepted with no effect and a row
-read loads zeros into the staging words.
+17 it reads that row into the staging words. Busy (bit 31, and STATUS bit 2)
+is set by the write and clears within 4 cycles. A build without the fitter
+has no coefficient RAM, so a row write is accepted with no effect and a row
+read loads zeros into the staging words. Row n of a fit coefficient set
+holds coefficient n in bits ``18 n + 17`` to ``18 n``.
+
+The staging words are no shadow, and no commit uses them. They are written
+only by APB and by a row read, and a write to them follows the refusal rules
+under Registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 7 7 46
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0400 + 4 n
+     - FIT_STAGE(n)
+     - RW
+     - 0
+     - bits 17:0 coefficient n of the staged row (signed)
 
 Counters
 ~~~~~~~~
 
-Counters are cleared by ``CTRL``. The event snapshot is loaded when an
-event's trailer is written or the event is dropped. Totals saturate at
-0xFFFFFFFF.
+Each event loads the snapshot registers (``EV_*``) and adds to the event
+totals (``TOT_EVENTS`` to ``TOT_DROPPED``, ``TOT_SEEDS_*`` and ``TOT_LOOP_*``)
+at one clock edge, the one after its trailer enters the output buffer or after
+it is dropped whole. This is no later than the cycle before its trailer is
+first valid on ``m_trk_tdata``, so a read whose access phase follows the
+transfer of the trailer returns the event's values. A dropped event is loaded
+in its place in the event order. Totals saturate at 0xFFFFFFFF.
+
+A hit outside the window and a framing drop are added to their totals at
+the rising edge that ends the third cycle after the cycle in which the link
+accepted the word. The chi-square and minimum-hit drops of an event are in
+their totals when its snapshot is loaded.
+
+A ``CTRL`` write with bit 0 set clears every snapshot register and total
+when it acts. The clear wins over an update at the same edge, so an event
+loaded at that edge counts nowhere, and the drops of words accepted up to
+the third cycle before the access phase are cleared while those of later
+words are counted after the clear. A ``CTRL`` write with bit 0 clear has no
+effect.
+
+An event dropped whole has ``EV_TRACKS`` of 0, ``EV_INFO`` bit 21 set and bit
+19 clear. It counts in ``TOT_DROPPED``, and in ``TOT_MALFORMED``, ``TOT_CUT``
+and ``TOT_TRUNCATED`` only through its own flags, so the drop itself never
+counts as a truncation.
 
 .. list-table::
    :header-rows: 1
@@ -1190,11 +1296,6 @@ Every table register is a shadow (see Tables and commit).
      - RW
      - 0
      - bits 2:0
-   * - 0x0400 + 4 n
-     - FIT_STAGE(n)
-     - RW
-     - 0
-     - bits 17:0 coefficient n of the staged row (signed)
    * - E + 0x000
      - ALIGN_X(e)
      - RW
@@ -1277,9 +1378,6 @@ Every table register is a shadow (see Tables and commit).
      - bits 6:0 first X, bits 11:8 mask X, bits 22:16 first Y, bits 27:24 mask
        Y, bit 30 neg_en, bit 31 pos_en
 
-Row n of a fit coefficient set holds coefficient n in bits ``18 n + 17`` to
-``18 n``.
-
 Meeting requests
 ----------------
 
@@ -1322,6 +1420,9 @@ Meeting requests
   the trailer is the lower of the two.
 * The end of event k-3 leaves duplicate removal in the cycle in which
   event k is otherwise ready to start: k starts in that cycle.
+* A ``COMMIT`` write while the fit command is busy: the write is refused
+  and the commit must be written again once busy has cleared.
+* A ``CTRL`` clear and a counter update at the same edge: the clear wins.
 * An APB write to a table register and a stage switching to the shadow
   cannot meet, because the shadow is protected from the commit until every
   stage has switched.
