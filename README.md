@@ -483,7 +483,10 @@ are fixed and pass. In short:
   readers on 3 copies (38,396 cells). The last store layout missed hold at
   BC by 5.8 ps.
 - dv/weak-checks. Several top-level checks are weaker than they read (output before a mid-run reset, uncertain cut events, out_full, the loop rate from the design's own counter, empty runs), listed in `dv/known_issues.txt`.
-- spec/port-gaps. The interface specification is silent or ambiguous on about twenty port-level cases (reset edges, counter and APB write timing, COMMIT against FIT_CMD, malformed and cut together, the backpressure guarantee and the completion bound at the ports), listed in `dv/known_issues.txt`.
+- spec/port-gaps. The interface specification gives no completion bound at
+  the ports, from an event's cut point or start to its trailer on the output.
+- spec/stopped-link. While one link sends no header of a new table version,
+  the shadow stays protected and table and COMMIT writes are refused.
 - pnr/macro-corners. The macro Liberty files have one typical view, and the
   macros are timed alike at both corners.
 - formal/complete:engine_gap. The engine progress bound is proved to depth
