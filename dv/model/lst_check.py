@@ -25,21 +25,26 @@ class Tally:
         return ok
 
 
-def read_counters(path):
+def read_counters(path, tally=None):
+    """Counter values by name. A line that does not parse fails the check."""
     counters = {}
     if not os.path.exists(path):
         return None
     with open(path) as f:
         for line in f:
             fields = line.split()
-            if len(fields) < 2:
+            if not fields:
                 continue
-            name, value = fields[0], int(fields[1], 16)
-            if name.upper() not in lst_regs.COUNTER_ADDR:
-                try:
+            try:
+                if len(fields) != 2:
+                    raise ValueError("two fields expected")
+                name, value = fields[0], int(fields[1], 16)
+                if name.upper() not in lst_regs.COUNTER_ADDR:
                     name = lst_regs.COUNTERS[int(name, 16)]
-                except (ValueError, KeyError):
-                    continue
+            except (ValueError, KeyError) as error:
+                if tally is not None:
+                    tally.check(False, f"{path}: unparsed line '{line.strip()}' ({error})")
+                continue
             counters[name.upper()] = value
     return counters
 
@@ -95,6 +100,16 @@ def drop_allowed(result, released):
     since = result.ready - lst_core.SLACK
     in_use = sum(1 for cycle in released if cycle is None or cycle >= since)
     return in_use >= lst_core.OUTPUT_ROWS - 1, in_use
+
+
+def out_full_allowed(result, released, tracks_written):
+    """A track is dropped only when no row is free besides the one reserved
+    for its event's trailer. At most the rows of earlier events freed from
+    the event's ready cycle on, its header and its written tracks can be in
+    use then, so these and the reserved row must reach OUTPUT_ROWS."""
+    since = result.ready - lst_core.SLACK
+    in_use = sum(1 for cycle in released if cycle is None or cycle >= since)
+    return in_use + 2 + tracks_written >= lst_core.OUTPUT_ROWS, in_use
 
 
 def describe(word):
@@ -209,6 +224,19 @@ def pair_arrivals(results, events):
     return paired
 
 
+def load_arrivals(results, path, tally):
+    """Arrival records paired with their results, None where the file is
+    missing or does not parse, which fails the check."""
+    if not tally.check(os.path.exists(path), f"no {path}"):
+        return None
+    try:
+        events = read_arrivals(path)
+    except (ValueError, IndexError) as error:
+        tally.check(False, f"arrival record unreadable: {error}")
+        return None
+    return pair_arrivals(results, events)
+
+
 def forced_prefixes(record):
     """Each engine's prefix as the buffer leaves it: the end marker's
     prefix, lowered to the seed index of every candidate that arrived after
@@ -230,14 +258,9 @@ def check_full_buffers(results, compared, path, tally):
             if result.cand_full or lst_core.decode_trailer(words[-1])["cand_full"]]
     if not full:
         return
-    if not tally.check(os.path.exists(path), f"no {path}"):
+    paired = load_arrivals(results, path, tally)
+    if paired is None:
         return
-    try:
-        events = read_arrivals(path)
-    except (ValueError, IndexError) as error:
-        tally.check(False, f"arrival record unreadable: {error}")
-        return
-    paired = pair_arrivals(results, events)
     cap = lst_core.CANDIDATES_MAX
     checked = 0
     lowered = 0
@@ -293,6 +316,48 @@ def check_full_buffers(results, compared, path, tally):
           f"arrivals at duplicate removal, {lowered} prefixes lowered by it")
 
 
+def check_arrivals(results, compared, path, tally):
+    """Every event's arrivals at duplicate removal bound its trailer. Each
+    candidate that arrives enters the buffer unless it is full, so the count
+    entered is the arrivals capped at CANDIDATES_MAX. An engine whose end
+    marker arrived without the cut flag finished before the cut, so a cut
+    leaves its prefix whole, unless a full buffer or the item limit ends it."""
+    if not compared:
+        return
+    paired = load_arrivals(results, path, tally)
+    if paired is None:
+        return
+    checked = 0
+    bounded = 0
+    for result, words in compared:
+        if not result.processed:
+            continue
+        tag = result.event.tag
+        t = lst_core.decode_trailer(words[-1])
+        record = paired.get(id(result))
+        if not tally.check(record is not None and None not in record["end"],
+                           f"event {tag}: no complete arrival record at duplicate removal"):
+            continue
+        checked += 1
+        arrived = min(len(record["cands"]), lst_core.CANDIDATES_MAX)
+        tally.check(t["entered"] == arrived,
+                    f"event {tag}: {t['entered']} entered, {len(record['cands'])} candidates "
+                    f"arrived at duplicate removal")
+        if not t["cut"] or t["cand_full"]:
+            continue
+        for engine in (0, 1):
+            prefix, cut, _ = record["end"][engine]
+            if cut:
+                continue
+            bounded += 1
+            tally.check(t["prefixes"][engine] == result.full_prefixes[engine],
+                        f"event {tag}: engine {'AB'[engine]} ended before the cut with prefix "
+                        f"{prefix}, trailer prefix {t['prefixes'][engine]}, expected "
+                        f"{result.full_prefixes[engine]}")
+    print(f"arrivals: {checked} events checked, {bounded} engine prefixes of cut events "
+          f"held whole by an end marker before the cut")
+
+
 def decode_track(words):
     w0, w1, w2 = words
     par = [lst_core.signed(w0, 18), lst_core.signed(w1 >> 43, 18),
@@ -302,10 +367,12 @@ def decode_track(words):
     return par, mask, ids
 
 
-def check(case_path, outdir, build, sink=None):
+def check(case_path, outdir, build, sink=None, reset_at=None, loop_trace=False):
     case, stimulus, model = modelled(case_path, outdir, build)
     results = [r for r in model["results"] if not r.stalled]
     tally = Tally()
+    tally.check(bool(results) or case.get("tb", {}).get("no_output"),
+                "the model expects no event and the case does not say so")
     targets = stimulus.get("targets", {})
     tb = {"ready_pct": 100, "stall_at_first": 0}
     tb.update(case.get("tb", {}))
@@ -313,6 +380,9 @@ def check(case_path, outdir, build, sink=None):
     # The sink's cycle patterns and its holds at headers and trailers are
     # used only where the output buffer cannot fill, so they allow no loss
     backpressure = int(tb["ready_pct"]) < 100 or int(tb["stall_at_first"]) > 0
+
+    if reset_at is not None:
+        check_before_reset(results, outdir, reset_at, backpressure, tally)
 
     path = os.path.join(outdir, "observed.txt")
     if not tally.check(os.path.exists(path), f"no {path}"):
@@ -363,6 +433,11 @@ def check(case_path, outdir, build, sink=None):
             released += row_release_cycles(words, spans[index])
             index += 1
             continue
+        t = lst_core.decode_trailer(words[-1])
+        if t["out_full"] and result.egress is None:
+            ok, in_use = out_full_allowed(result, released, t["tracks"])
+            tally.check(ok, f"event {tag}: output full after {t['tracks']} tracks, but at most "
+                        f"{in_use} rows of earlier events were in use once it was ready")
         released += row_release_cycles(words, spans[index])
         index += 1
         expected = expected_words(result, words[-1], tally, loose)
@@ -392,6 +467,7 @@ def check(case_path, outdir, build, sink=None):
             unpredicted_match += shown == words
     tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
     check_full_buffers(results, compared, os.path.join(outdir, "arrivals.txt"), tally)
+    check_arrivals(results, compared, os.path.join(outdir, "arrivals.txt"), tally)
     dropped = len(dropped_results)
     if backpressure:
         print(f"events dropped whole: {dropped}")
@@ -401,8 +477,17 @@ def check(case_path, outdir, build, sink=None):
               f"for their trailers")
 
     # COUNTERS
-    counters = read_counters(os.path.join(outdir, "counters.txt"))
-    expected = expected_counters_observed(model, compared, dropped)
+    counters = read_counters(os.path.join(outdir, "counters.txt"), tally)
+    notes = {}
+    expected = expected_counters_observed(model, compared, dropped, notes)
+    loops = None
+    if loop_trace:
+        loops = check_loops(results, compared, counters, model,
+                            os.path.join(outdir, "loops.txt"), tally, expected, notes)
+    else:
+        for name in ("EV_LOOP_A", "EV_LOOP_B", "TOT_LOOP_A", "TOT_LOOP_B"):
+            notes.setdefault(name, "this run has no seed loop trace to time the loop against")
+    note_counters(expected, notes, tally)
     if counters is None:
         tally.check(False, "no counters.txt")
     else:
@@ -420,14 +505,159 @@ def check(case_path, outdir, build, sink=None):
                 tally.check(False, f"counter {name} missing")
 
     # METRICS
-    metrics(stimulus, model, compared, counters, targets, tally, build)
+    metrics(stimulus, model, compared, counters, targets, tally, build, loops)
+    check_shows(case, model, compared, dropped, counters, outdir, tally)
     print(f"{tally.passed} passed, {tally.failed} failed")
     return 0 if tally.failed == 0 else 1
 
 
-def expected_counters_observed(model, compared, dropped):
+def check_before_reset(results, outdir, reset_at, backpressure, tally):
+    """Output that left before a mid-run reset, held to the model as a
+    prefix of the run: every closed event in order and whole as its trailer
+    gives it, every event passed over a drop the rows allowed, and without
+    backpressure every event whose emission ended well before the reset
+    present. The event cut short by the reset is left to the scoreboard,
+    which compares its head."""
+    path = os.path.join(outdir, "observed_before_reset.txt")
+    if not tally.check(os.path.exists(path), f"no {path}"):
+        return
+    observed, partial, spans = split_events(*read_observed(path))
+    released = []
+    index = 0
+    dropped = 0
+    for result in results:
+        if index >= len(observed):
+            break
+        words = observed[index]
+        tag = result.event.tag
+        header_tag = (words[0] >> 53) & 0xFF
+        loose = backpressure and result.egress is None and not result.room
+        if result.egress is not None and result.egress[0] == "dropped":
+            continue
+        if words[0] >> 61 != 1 or header_tag != tag:
+            later = [r.event.tag for r in results[results.index(result) + 1:]]
+            if loose and header_tag in later:
+                ok, in_use = drop_allowed(result, released)
+                tally.check(ok, f"before the reset, event {tag}: missing, but at most {in_use} "
+                            f"of {lst_core.OUTPUT_ROWS} output rows were in use once it was ready")
+                dropped += 1
+                continue
+            tally.check(False, f"before the reset, event {tag}: observed {describe(words[0])}")
+            return
+        t = lst_core.decode_trailer(words[-1])
+        if t["out_full"] and result.egress is None:
+            ok, in_use = out_full_allowed(result, released, t["tracks"])
+            tally.check(ok, f"before the reset, event {tag}: output full after {t['tracks']} "
+                        f"tracks with at most {in_use} rows of earlier events in use")
+        released += row_release_cycles(words, spans[index])
+        index += 1
+        tally.check(words == expected_words(result, words[-1], tally, loose),
+                    f"before the reset, event {tag}: output words differ")
+    tally.check(index == len(observed),
+                f"before the reset, {len(observed) - index} events not in the model's order")
+
+    # Without backpressure an event is out a few cycles after its emission
+    # bound, so every event well before the reset must have been seen
+    if not backpressure:
+        due = [r for r in results if r.emit_hi + lst_core.SLACK + 3 * len(r.tracks) + 8
+               < reset_at]
+        tally.check(index + dropped >= len(due),
+                    f"before the reset, {index} events observed, {len(due)} due before "
+                    f"stream cycle {reset_at}")
+    print(f"before the reset: {index} events compared, {dropped} dropped whole, "
+          f"{len(partial)} words of the event the reset cut short")
+
+
+def check_loops(results, compared, counters, model, path, tally, expected, notes):
+    """The seed loop as the testbench times it from the hand-off between
+    coincidence and the lanes. For each event that neither engine's cut
+    touched, the seed hits taken must be the model's and the end marker's,
+    and the loop time from the first take to the last must be the end
+    marker's (65,535 at most). The totals and the last event's snapshot then
+    come from the trace. Returns the per-engine (seed hits, loop cycles)
+    that the trace measured over its events."""
+    if not tally.check(os.path.exists(path), f"no {path}"):
+        return None
+    records = ([], [])
+    with open(path) as f:
+        for line in f:
+            fields = line.split()
+            if not fields:
+                continue
+            if not tally.check(len(fields) == 10 and fields[0] == "L"
+                               and all(v.isdigit() for v in fields[1:]),
+                               f"{path}: unparsed line '{line.strip()}'"):
+                continue
+            values = [int(v) for v in fields[1:]]
+            engine, tag, takes, first, last, stalls, loop, seeds, cut = values
+            own = min(last - first + 1, LOOP_TOP) if takes else 0
+            records[engine].append({"tag": tag, "takes": takes, "loop": own, "stalls": stalls,
+                                    "design_loop": loop, "design_seeds": seeds, "cut": cut})
+
+    # Pair records with events in order by tag, past events that never started
+    checked = 0
+    totals = []
+    for engine in (0, 1):
+        suffix = "AB"[engine]
+        own = records[engine]
+        for record in own:
+            tally.check(record["takes"] == record["design_seeds"] or record["cut"],
+                        f"engine {suffix} tag {record['tag']}: {record['takes']} seed hits taken, "
+                        f"the end marker counts {record['design_seeds']}")
+            tally.check(record["loop"] == record["design_loop"] or record["cut"],
+                        f"engine {suffix} tag {record['tag']}: loop of {record['loop']} cycles "
+                        f"from the first take to the last, the end marker gives "
+                        f"{record['design_loop']}")
+        position = 0
+        for result, words in compared:
+            if not result.processed:
+                continue
+            tag = result.event.tag
+            while position < len(own) and own[position]["tag"] != tag:
+                position += 1
+            if not tally.check(position < len(own),
+                               f"engine {suffix} event {tag}: no seed loop record"):
+                break
+            record = own[position]
+            position += 1
+            t = lst_core.decode_trailer(words[-1])
+            if t["cut"] or record["cut"]:
+                continue
+            checked += 1
+            seeds = result.engine_stats[engine]["seeds"]
+            tally.check(record["takes"] == seeds,
+                        f"engine {suffix} event {tag}: {record['takes']} seed hits taken, "
+                        f"the model has {seeds}")
+        totals.append((sum(r["takes"] for r in own), sum(r["loop"] for r in own),
+                       sum(r["stalls"] for r in own)))
+
+        # The counters follow from the trace unless a clear or a cut event
+        # leaves the design's own share open
+        if model.get("clears"):
+            notes[f"TOT_LOOP_{suffix}"] = "a counter clear in the stream splits the loop total"
+        elif any(r["cut"] for r in own):
+            notes[f"TOT_LOOP_{suffix}"] = ("a cut event's loop time stops when the cut reaches "
+                                           "the engine, which the trace does not see")
+        else:
+            expected[f"TOT_LOOP_{suffix}"] = sum(r["loop"] for r in own)
+        last = results[-1] if results else None
+        if (own and last is not None and last.processed and not last.cut_uncertain
+                and not model.get("clears") and own[-1]["tag"] == last.event.tag
+                and not own[-1]["cut"]):
+            expected[f"EV_LOOP_{suffix}"] = own[-1]["loop"]
+        elif not model.get("clears"):
+            notes[f"EV_LOOP_{suffix}"] = ("the last event may be cut or has no loop record, so "
+                                          "its loop time is not timed by the trace")
+    print(f"seed loop trace: {checked} engine events timed, "
+          + ", ".join(f"engine {'AB'[e]} {totals[e][0]} seed hits in {totals[e][1]} loop cycles "
+                      f"with {totals[e][2]} cycles waiting for a lane" for e in (0, 1)))
+    return totals
+
+
+def expected_counters_observed(model, compared, dropped, notes=None):
     from lst_model import expected_counters
-    counters = expected_counters(model)
+    notes = {} if notes is None else notes
+    counters = expected_counters(model, notes)
     if model.get("clears"):
         return counters
 
@@ -447,12 +677,28 @@ def expected_counters_observed(model, compared, dropped):
     # decides what is dropped
     out_full = sum(1 for _, words in compared if (words[-1] >> 26) & 1)
     counters["TOT_DROPPED"] = dropped
+    notes.pop("TOT_DROPPED", None)
     if "TOT_TRUNCATED" in counters and (out_full or dropped):
         del counters["TOT_TRUNCATED"]
+        notes["TOT_TRUNCATED"] = ("the output buffer filled or dropped an event, and the model "
+                                  "does not know which counted events it hit")
     if compared and (compared[-1][1][-1] >> 26) & 1 or dropped:
         for name in ("EV_TRACKS", "EV_INFO"):
-            counters.pop(name, None)
+            if counters.pop(name, None) is not None:
+                notes[name] = ("the snapshot may be that of a dropped event or of the last "
+                               "event with a full output buffer")
     return counters
+
+
+def note_counters(expected, notes, tally):
+    """Names every counter left out of the comparison with its reason. A
+    counter left out without a reason fails."""
+    for name in lst_regs.COUNTERS.values():
+        if name in expected:
+            continue
+        reason = notes.get(name)
+        if tally.check(reason is not None, f"counter {name} not compared and no reason given"):
+            print(f"counter {name} not compared: {reason}")
 
 
 def drops_after_clear(clear, dropped_results):
@@ -479,7 +725,7 @@ def inside_map(result, label):
     return False
 
 
-def metrics(stimulus, model, compared, counters, targets, tally, build):
+def metrics(stimulus, model, compared, counters, targets, tally, build, loops=None):
     truth = stimulus.get("truth")
     events = model["events"]
     tracks_total = 0
@@ -490,6 +736,7 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
     found_above = 0
     within = 0
     fitted = 0
+    unsolvable = 0
     truncated = 0
     cut = 0
     for result, words in compared:
@@ -531,6 +778,7 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
                 try:
                     ideal = lst_gen.double_fit(fit_tables, mask, phi, z)
                 except np.linalg.LinAlgError:
+                    unsolvable += 1
                     continue
                 fitted += 1
                 within += all(abs(p - d) <= 1.0 for p, d in zip(par, ideal))
@@ -543,26 +791,29 @@ def metrics(stimulus, model, compared, counters, targets, tally, build):
     if above:
         print(f"tracks above {lst_gen.PT_MAP} GeV/c crossing all six layers: "
               f"{found_above}/{above} = {found_above / above:.4f} reported")
-    if fitted:
-        print(f"fits within one LSB of the double-precision fit: {within}/{fitted} "
-              f"= {within / fitted:.5f}")
+    # A track whose double-precision fit has no solution counts against the
+    # fit target, because its parameters cannot be shown to be within one LSB
+    if fitted or unsolvable:
+        print(f"fits within one LSB of the double-precision fit: {within}/{fitted + unsolvable} "
+              f"= {within / (fitted + unsolvable):.5f}, {unsolvable} tracks with no "
+              f"double-precision solution")
     rates = []
-    if counters:
-        for suffix in "AB":
-            seeds = counters.get(f"TOT_SEEDS_{suffix}")
-            loop = counters.get(f"TOT_LOOP_{suffix}")
-            if seeds is not None and loop:
+    if loops is not None:
+        for engine, suffix in enumerate("AB"):
+            seeds, loop, _ = loops[engine]
+            if loop:
                 rates.append(seeds / loop)
                 print(f"engine {suffix}: {seeds} seed hits in {loop} loop cycles, "
-                      f"{seeds / loop:.4f} per cycle")
+                      f"{seeds / loop:.4f} per cycle (seed loop trace)")
 
     if "efficiency" in targets:
         tally.check(in_map > 0 and found / in_map >= targets["efficiency"],
                     f"efficiency below {targets['efficiency']}")
     if "fit_within_lsb" in targets and build["fit"]:
-        tally.check(fitted > 0 and within / fitted >= targets["fit_within_lsb"],
+        tally.check(fitted > 0 and within / (fitted + unsolvable) >= targets["fit_within_lsb"],
                     f"fit accuracy below {targets['fit_within_lsb']}")
     if "loop_rate" in targets:
+        tally.check(loops is not None, "the loop rate target needs the seed loop trace")
         tally.check(len(rates) == 2 and min(rates) >= targets["loop_rate"],
                     f"seed loop rate below {targets['loop_rate']}")
     if "loop_saturated" in targets:
@@ -625,3 +876,68 @@ def check_loop_saturated(target, model, counters, tally, build):
     tally.check(loop == LOOP_TOP, f"EV_LOOP_{suffix} {loop}, expected {LOOP_TOP}")
     tally.check(total == LOOP_TOP, f"TOT_LOOP_{suffix} {total}, expected {LOOP_TOP}")
 
+
+
+# WHAT A CASE SHOWS
+# Every case names the faults it exists for in "shows", and each must have
+# happened in the run, as the output, the counters and the testbench's
+# records see it. A case for plain operation gives an empty list.
+
+def shown_facts(model, compared, dropped, counters, outdir):
+    trailers = [lst_core.decode_trailer(words[-1]) for _, words in compared]
+    headers = [words[0] for _, words in compared]
+    processed = [r for r, _ in compared if r.processed]
+    counter = (counters or {}).get
+
+    def loop_stalls():
+        path = os.path.join(outdir, "loops.txt")
+        if not os.path.exists(path):
+            return 0
+        with open(path) as f:
+            return sum(int(line.split()[6]) for line in f if line.startswith("L "))
+
+    def refusals():
+        path = os.path.join(outdir, "regs.txt")
+        if not os.path.exists(path):
+            return 0
+        with open(path) as f:
+            return sum(1 for line in f if line.split()[:2] and
+                       any(word in ("WE", "RE") for word in line.split()[:2]))
+
+    return {
+        "cut": lambda: sum(t["cut"] for t in trailers),
+        "cand_full": lambda: sum(t["cand_full"] for t in trailers),
+        "out_full": lambda: sum(t["out_full"] for t in trailers),
+        "dropped": lambda: dropped,
+        "malformed": lambda: sum(t["malformed"] for t in trailers),
+        "layer_truncated": lambda: sum(t["truncated"] for t in trailers),
+        "item_trunc": lambda: sum(t["item_trunc"] for t in trailers),
+        "frame_drops": lambda: counter("TOT_FRAME_DROPS") or model["ingest"]["frame_drops"],
+        "window_drops": lambda: counter("TOT_WINDOW_DROPS") or model["ingest"]["window_drops"],
+        "version_change": lambda: len({(h >> 45) & 0xFF for h in headers}) - 1,
+        "empty_layer": lambda: sum(1 for r in processed
+                                   if any(not hits for hits in r.event.hits)),
+        "all_roads": lambda: sum(1 for r in processed for st in r.engine_stats
+                                 if st["max_roads"] == 128),
+        "dense_bin": lambda: sum(1 for r in processed for hits in r.event.hits
+                                 if hits and max(np.bincount([h[2] for h in hits])) >= 16),
+        "lane_stall": loop_stalls,
+        "refusals": refusals,
+        "halts": lambda: sum(st["halts"] for r in processed for st in r.engine_stats),
+    }
+
+
+def check_shows(case, model, compared, dropped, counters, outdir, tally):
+    shows = case.get("shows")
+    if not tally.check(isinstance(shows, list),
+                       f"case {case.get('name')} does not name the faults it shows"):
+        return
+    facts = shown_facts(model, compared, dropped, counters, outdir)
+    if not shows:
+        print("CASE shows plain operation, no fault")
+    for name in shows:
+        if not tally.check(name in facts, f"case fault '{name}' has no check"):
+            continue
+        count = facts[name]()
+        if tally.check(count > 0, f"case fault '{name}' did not happen in this run"):
+            print(f"CASE shows {name}: {count}")

@@ -364,7 +364,7 @@ def run_engine(event, tables, engine, build):
     stats = {"seeds": len(seed_bins), "noroad": 0, "halts": 0, "roads": 0,
              "triplets": 0, "rz_drops": 0, "minhit_drops": 0, "chi_drops": 0,
              "candidates": 0, "items": [0] * len(seed_bins), "overflow": None,
-             "projected": 0, "proj_reads": [0, 0, 0]}
+             "projected": 0, "proj_reads": [0, 0, 0], "max_roads": 0}
     candidates = []
     if len(seed_bins) == 0:
         return candidates, stats
@@ -386,6 +386,7 @@ def run_engine(event, tables, engine, build):
     stats["noroad"] = int((count == 0).sum())
     stats["halts"] = int(np.maximum(count - 1, 0).sum())
     stats["roads"] = int(count.sum())
+    stats["max_roads"] = int(count.max())
 
     by_bin = []
     for layer in range(LAYERS):

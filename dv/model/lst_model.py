@@ -373,13 +373,16 @@ def egress_words(result):
     return result.words(build=result.build)
 
 
-def expected_counters(model):
-    """Counter values the run must end with; None where the model cannot
-    tell them."""
+def expected_counters(model, notes=None):
+    """Counter values the run must end with. A counter that the model cannot
+    tell is left out, with its reason in notes where notes is given."""
     results = [r for r in model["results"] if not r.stalled]
     stats = model["ingest"]
+    notes = {} if notes is None else notes
+    for name in ("EV_LOOP_A", "EV_LOOP_B", "TOT_LOOP_A", "TOT_LOOP_B"):
+        notes[name] = "the loop time depends on the design's timing, which the model does not keep"
     if model.get("clears"):
-        return counters_after_clear(model, results)
+        return counters_after_clear(model, results, notes)
     cuts_known = not any(r.cut_uncertain for r in results)
     counters = {
         "TOT_EVENTS": len(results),
@@ -399,6 +402,10 @@ def expected_counters(model):
                     and r.egress[1] < len(r.tracks) for r in results]
         counters["TOT_DROPPED"] = sum(1 for r in results
                                       if r.egress is not None and r.egress[0] == "dropped")
+    else:
+        notes["TOT_DROPPED"] = "the output buffer's rows depend on the sink's timing"
+    if not cuts_known:
+        notes["TOT_CUT"] = "whether an event is cut depends on how far it got before the header"
     if cuts_known:
         counters["TOT_CUT"] = sum(1 for r in results if r.cut)
     no_cut = cuts_known and not any(r.cut for r in results)
@@ -406,6 +413,12 @@ def expected_counters(model):
         counters["TOT_TRUNCATED"] = sum(
             1 for r, full in zip(results, out_full)
             if r.cand_full or r.item_trunc or any(r.event.truncated) or full)
+    if not no_cut:
+        notes["TOT_TRUNCATED"] = "the run has cut events, whose flags depend on where the cut fell"
+    if not (no_cut and not any(r.cand_full for r in results)):
+        for name in ("TOT_CHI_DROPS", "TOT_MINHIT_DROPS", "TOT_SEEDS_A", "TOT_SEEDS_B"):
+            notes[name] = ("the run has cut events or a full candidate buffer, so the work done "
+                           "depends on timing")
     if no_cut and not any(r.cand_full for r in results):
         for name, key in (("TOT_CHI_DROPS", "chi_drops"),
                           ("TOT_MINHIT_DROPS", "minhit_drops")):
@@ -417,8 +430,24 @@ def expected_counters(model):
     if stats["uncertain_counters"]:
         for name in ("TOT_WINDOW_DROPS", "TOT_FRAME_DROPS"):
             counters.pop(name, None)
+            notes[name] = "the framing of some words depends on timing that the model cannot settle"
 
     last = results[-1] if results else None
+    snapshot = [f"EV_HITS{layer + 1}" for layer in range(6)] + [
+        "EV_SEEDS_A", "EV_SEEDS_B", "EV_HALTS_A", "EV_HALTS_B", "EV_NOROAD_A", "EV_NOROAD_B",
+        "EV_CANDS", "EV_PREFIX", "EV_TRACKS", "EV_INFO"]
+    if last is None:
+        reason = "no event ends the run"
+    elif not last.processed:
+        reason = "the last event was not processed (malformed or cut before it started)"
+    elif last.cut_uncertain:
+        reason = "the last event may be cut, so its snapshot depends on timing"
+    elif not last.certain:
+        reason = "the last event's prefixes depend on the order candidates reach the buffer"
+    else:
+        reason = "the last event lost tracks in the output buffer"
+    for name in snapshot:
+        notes[name] = reason
     if last is not None and not last.cut_uncertain and last.processed:
         event = last.event
         for layer in range(6):
@@ -441,7 +470,7 @@ def expected_counters(model):
     return counters
 
 
-def counters_after_clear(model, results):
+def counters_after_clear(model, results, notes):
     """Counters after a mid-stream clear: the drop totals count the drops
     from two cycles before the clear's cycle on, because a drop reaches its
     total in the third cycle after it and a clear wins over an update in its
@@ -454,9 +483,17 @@ def counters_after_clear(model, results):
         for name, key in (("TOT_FRAME_DROPS", "frame_drop_cycles"),
                           ("TOT_WINDOW_DROPS", "window_drop_cycles")):
             counters[name] = sum(1 for d in stats[key] if d >= last - 2)
+    else:
+        for name in ("TOT_FRAME_DROPS", "TOT_WINDOW_DROPS"):
+            notes[name] = "the framing of some words depends on timing that the model cannot settle"
     if all(r.emit_hi + lst_core.SLACK < last for r in results):
         for name in lst_regs.COUNTERS.values():
             counters.setdefault(name, 0)
+    else:
+        for name in lst_regs.COUNTERS.values():
+            if name not in counters:
+                notes[name] = (f"a counter clear at stream cycle {last} meets events still in "
+                               f"flight, so the share counted after it depends on timing")
     return counters
 
 
@@ -622,6 +659,9 @@ def main(argv=None):
     parser.add_argument("--build", default="default", choices=sorted(BUILDS))
     parser.add_argument("--ready-pct", type=int, help="sink of the run, if not the case's")
     parser.add_argument("--stall-at-first", type=int)
+    parser.add_argument("--reset-at", type=int, help="stream cycle of a mid-run reset")
+    parser.add_argument("--loop-trace", action="store_true",
+                        help="the run left the testbench's seed loop trace in loops.txt")
     args = parser.parse_args(argv)
     build = parse_build(args.build)
     if args.mode == "gen":
@@ -632,7 +672,7 @@ def main(argv=None):
                                             ("stall_at_first", args.stall_at_first))
             if value is not None}
     failed = case_report(args.case, args.outdir, build)
-    status = lst_check.check(args.case, args.outdir, build, sink)
+    status = lst_check.check(args.case, args.outdir, build, sink, args.reset_at, args.loop_trace)
     return 1 if failed else status
 
 

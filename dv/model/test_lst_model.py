@@ -833,13 +833,19 @@ class CheckMode(unittest.TestCase):
         """Arrivals at duplicate removal that give each event its trailer's
         prefixes: the kept seed hits first, then the later ones, then those
         at the prefixes, which a full buffer leaves out."""
-        trailers = [word for word in words if word >> 61 == 7]
+        trailers = {lst_core.decode_trailer(word)["tag"]: word for word in words
+                    if word >> 61 == 7}
         with open(os.path.join(out, "arrivals.txt"), "w") as f:
-            for result, trailer in zip(model["results"], trailers):
+            for result in model["results"]:
+                # an event dropped by the output buffer has passed duplicate removal
+                trailer = trailers.get(result.event.tag, result.words()[-1])
                 t = lst_core.decode_trailer(trailer)
                 prefixes = t["prefixes"]
                 cands = [(e, c["seed"]) for e in (0, 1) for c in result.candidates[e]]
                 cands.sort(key=lambda c: (c[1] >= prefixes[c[0]], c[1] == prefixes[c[0]]))
+                if t["cut"]:
+                    # the work in flight at the cut never reaches duplicate removal
+                    cands = cands[:t["entered"]]
                 f.write(f"S 0 {result.event.tag}\nS 1 {result.event.tag}\n")
                 f.writelines(f"C {e} {seed}\n" for e, seed in cands)
                 ends = prefixes if t["cut"] else result.full_prefixes
@@ -995,7 +1001,7 @@ class CheckMode(unittest.TestCase):
         code, text = self.run_check("all_roads", out)
         self.assertEqual(code, 1)
         self.assertIn("event 2: output words differ", text)
-        self.assertNotIn("counter", text)
+        self.assertNotIn("FAIL counter", text)
 
         # the flag is the model's, whatever the prefixes
         words = self.full_buffer_words(model, second, (0, 0), cand_full=False)
