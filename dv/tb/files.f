@@ -2,6 +2,7 @@
 tb_top_pkg.sv
 tb_perf.sv
 tb_dedup_trace.sv
+tb_loop_trace.sv
 ../formal/complete/lst_engine_complete_check.sv
 ../formal/complete/lst_evseq_complete_check.sv
 ../formal/dedup/lst_dedup_emit_check.sv

@@ -38,6 +38,7 @@ module tb_axis_sink #(
   int          held;  // cycles the offered word has waited
   int          headers_taken;
   logic        word_hold;
+  longint      held_total;  // cycles a valid word waited on a header, trailer or word hold
 
   // BACKPRESSURE
   // With a stall programmed, tready stays low until the first word of the
@@ -104,6 +105,8 @@ module tb_axis_sink #(
     word_hold = tvalid && (held < hold_for(tdata[63:61], headers_taken) ||
                            (!stall_done && stall_type != HEADER_TYPE && tdata[63:61] == stall_type));
   assign tready = ready_drawn && !word_hold && !hold;
+
+  always @(posedge clk) if (block_ready && word_hold) held_total++;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

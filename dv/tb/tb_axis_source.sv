@@ -22,6 +22,7 @@ module tb_axis_source #(
   int unsigned errors;
   longint      sent;
   longint      junk_sent;  // random words offered in reset
+  longint      idle_changes;  // cycles without a valid word whose tdata changed
   longint      cycle;  // stream cycle that the next edge starts
   int          index;
   bit          playing;
@@ -77,8 +78,11 @@ module tb_axis_source #(
         index++;
         sent++;
       end else begin
+        logic [63:0] idle;
+        idle = idle_word(play_data);
+        if (idle != play_data) idle_changes++;
         play_valid <= 1'b0;
-        play_data  <= idle_word(play_data);
+        play_data  <= idle;
       end
       cycle++;
     end

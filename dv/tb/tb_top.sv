@@ -9,6 +9,7 @@ module tb_top #(
   localparam int CLOCK_HALF_PERIOD = 1389;  // ps, 360 MHz
   localparam int RESET_CYCLES = 8;
   localparam int TAIL_CYCLES = 100;
+  localparam int CLOSED_CYCLES = 2000;  // watched for late output after the drain
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_SCRATCH = 16'h0014;
   localparam logic [15:0] ADDR_CTRL = 16'h0008;
@@ -79,6 +80,17 @@ module tb_top #(
   longint                          ready_low_at;
   longint                          ready_low_cycles;
   longint                          window_cycles;  // cycles the window has held tready low
+  longint                          window_stalls;  // of those, cycles with a word offered
+  bit                              closed;  // every expected event is out, output now fails
+  longint                          late_words;  // cycles with tvalid after closing
+  longint                          stalled_cycles;  // tvalid and not tready out of reset
+  longint                          stall_run;
+  longint                          longest_stall;
+  longint                          held_before_reset;  // reset hold cycles before the reset
+  longint                          held_after_reset;
+  longint                          held_offered;  // of those before, cycles with a word offered
+  longint                          hold_ready_high;  // hold cycles with tready high
+  bit                              hold_released;
 
   // An internal reset net can start low in a two-state simulation and then
   // never fall, so the flops behind it reset only at clock edges. The reset
@@ -157,6 +169,7 @@ module tb_top #(
   // BUS FUNCTIONAL MODELS
   int unsigned src_errors[LAYERS];
   longint      src_junk  [LAYERS];
+  longint      src_idle  [LAYERS];
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_source
     tb_axis_source #(
@@ -171,6 +184,7 @@ module tb_top #(
     );
     assign src_errors[j] = u_source.errors;
     assign src_junk[j]   = u_source.junk_sent;
+    assign src_idle[j]   = u_source.idle_changes;
   end
 
   // SINK HOLDS
@@ -179,7 +193,43 @@ module tb_top #(
   assign window_hold = main_run && stream_on && stream_cycle >= ready_low_at &&
       stream_cycle < ready_low_at + ready_low_cycles;
 
-  always @(posedge clk) if (window_hold) window_cycles <= window_cycles + 1;
+  always @(posedge clk) begin
+    if (window_hold) begin
+      window_cycles <= window_cycles + 1;
+      if (m_trk_tvalid) window_stalls <= window_stalls + 1;
+    end
+  end
+
+  // BACKPRESSURE SEEN
+  // What the sink's knobs did to the output, so a run can show its stall
+  always @(posedge clk) begin
+    if (block_ready && m_trk_tvalid && !m_trk_tready) begin
+      stalled_cycles <= stalled_cycles + 1;
+      stall_run <= stall_run + 1;
+      if (stall_run + 1 > longest_stall) longest_stall <= stall_run + 1;
+    end else begin
+      stall_run <= 0;
+    end
+    if (reset_hold && block_ready) begin
+      if (m_trk_tready) hold_ready_high <= hold_ready_high + 1;
+      if (hold_released) held_after_reset <= held_after_reset + 1;
+      else begin
+        held_before_reset <= held_before_reset + 1;
+        if (m_trk_tvalid) held_offered <= held_offered + 1;
+      end
+    end
+  end
+
+  // Nothing may be offered once every expected event is out
+  always @(posedge clk) begin
+    if (closed && block_ready && m_trk_tvalid) begin
+      if (late_words == 0) begin
+        sb.note(1'b0, $sformatf("cycle %0d: word %016h offered after the last expected event",
+                                cycle, m_trk_tdata));
+      end
+      late_words <= late_words + 1;
+    end
+  end
 
   tb_axis_sink u_sink (
       .clk        (clk),
@@ -355,10 +405,33 @@ module tb_top #(
     $display("INFO tready held low from stream cycle %0d", current_cycle());
     wait (!rst_n);
     wait (!block_ready);
+    hold_released = 1'b1;
     wait (block_ready);
     repeat (int'(cycles_after)) @(negedge clk);
     reset_hold = 1'b0;
     $display("INFO tready released %0d cycles after the reset", cycles_after);
+  endtask
+
+  // The hold must have covered the cycles asked on both sides of the reset
+  // with tready low, and before the reset it must have met a word
+  task automatic check_reset_hold(input longint reset_at);
+    longint cycles_before;
+    longint cycles_after;
+    cycles_before = arg_int("ready_low_before_reset", 0);
+    cycles_after  = arg_int("ready_low_after_reset", 0);
+    if (cycles_before > reset_at) cycles_before = reset_at;
+    sb.note(held_before_reset == cycles_before, $sformatf(
+            "tready held low %0d cycles before the reset, %0d asked", held_before_reset,
+            cycles_before));
+    sb.note(held_after_reset == cycles_after, $sformatf(
+            "tready held low %0d cycles after the reset, %0d asked", held_after_reset, cycles_after));
+    sb.note(hold_ready_high == 0, $sformatf(
+            "tready high in %0d cycles of the hold around the reset", hold_ready_high));
+    if (cycles_before > 0) begin
+      sb.note(held_offered > 0, "no word was offered while tready was held low before the reset");
+    end
+    $display("INFO a word was offered in %0d of the %0d cycles held before the reset",
+             held_offered, held_before_reset);
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -394,6 +467,7 @@ module tb_top #(
     $display("INFO reset asserted in stream cycle %0d, output tvalid %0b tready %0b word type %0d",
              current_cycle(), m_trk_tvalid, m_trk_tready, m_trk_tdata[63:61]);
     wait_cycles(reset_cycles);
+    sb.write_observed({dir, "/observed_before_reset.txt"});
     sb.check_head_and_clear();
     play <= 1'b0;
     wait (ops_done);
@@ -533,6 +607,14 @@ module tb_top #(
       $display("INFO %0d words offered while the block was in reset", junk_offered());
     end
     sb.note(model_build() != "", "the model has no build for this configuration");
+    sb.note(write_loops({dir, "/loops.txt"}), $sformatf("cannot write %s/loops.txt", dir));
+    sb.note(parse_errors == 0, $sformatf("%0d run arguments did not parse", parse_errors));
+    check_expected_output();
+    check_knobs_acted();
+    if (arg_int("reset_at", -1) >= 0 && (arg_int("ready_low_before_reset", -1) >= 0 ||
+                                          arg_int("ready_low_after_reset", -1) >= 0)) begin
+      check_reset_hold(arg_int("reset_at", -1));
+    end
 
     // The model checks prefixes, cut events and the targets
     case_path = arg_string("case", "");
@@ -540,7 +622,7 @@ module tb_top #(
     if (case_path != "" && arg_int("check", 1) != 0) begin
       if (case_path[0] != "/") case_path = {root, "/", case_path};
       command = $sformatf(
-          "python3 %s/dv/model/lst_model.py check %s %s --build %s --ready-pct %0d --stall-at-first %0d",
+          "python3 %s/dv/model/lst_model.py check %s %s --build %s --ready-pct %0d --stall-at-first %0d --probes",
           root,
           case_path,
           dir,
@@ -548,6 +630,9 @@ module tb_top #(
           arg_int("ready_pct", 100),
           arg_int("stall_at_first", 0)
       );
+      if (arg_int("reset_at", -1) >= 0) begin
+        command = {command, $sformatf(" --reset-at %0d", arg_int("reset_at", -1))};
+      end
       $display("INFO %s", command);
       $fflush();
       status = $system(command);
@@ -561,6 +646,48 @@ module tb_top #(
     $fflush();
     if (sb.failed != 0) $fatal(1, "top-level test failed");
     $finish;
+  endtask
+
+  // A run that expects no event must say so, and one that expects events
+  // must see at least one
+  task automatic check_expected_output();
+    bit none_expected;
+    none_expected = arg_int("no_output", 0) != 0;
+    if (none_expected) begin
+      sb.note(sb.events_expected() == 0, $sformatf(
+              "the case expects no output, but the model gives %0d events", sb.events_expected()));
+      $display("INFO no output is the expected result of this case");
+    end else begin
+      sb.note(sb.events_expected() > 0, "the model expects no event and the case does not say so");
+      sb.note(sb.events_observed > 0, "no event was observed");
+    end
+  endtask
+
+  // Every sink or source knob of the run must have acted on it
+  task automatic check_knobs_acted();
+    longint idle_changes;
+    idle_changes = 0;
+    foreach (src_idle[j]) idle_changes += src_idle[j];
+    if (arg_int("ready_pct", 100) < 100 || arg_int("ready_pulse", 0) > 1 ||
+        arg_int("ready_drop", 0) > 1 || arg_int("stall_period", 0) > 0) begin
+      sb.note(stalled_cycles > 0, "the sink's ready pattern never held a word");
+    end
+    if (arg_int("stall_at_first", 0) > 0) begin
+      sb.note(longest_stall >= arg_int("stall_at_first", 0), $sformatf(
+              "longest stall %0d cycles, %0d asked", longest_stall, arg_int("stall_at_first", 0)));
+    end
+    if (arg_int("hold_header", 0) > 0 || arg_int("hold_trailer", 0) > 0 ||
+        arg_int("hold_word", 0) > 0) begin
+      sb.note(u_sink.held_total > 0, "the sink's word holds never held a word");
+    end
+    if (arg_int("idle_data", 0) != 0) begin
+      sb.note(idle_changes > 0, "no link changed tdata while tvalid was low");
+    end
+    if (ready_low_cycles > 0) begin
+      sb.note(window_stalls > 0, "no word was offered while the window held tready low");
+    end
+    $display("INFO sink stalled %0d cycles (longest %0d), held %0d cycles, idle words %0d",
+             stalled_cycles, longest_stall, u_sink.held_total, idle_changes);
   endtask
 
   // MAIN SEQUENCE
@@ -587,6 +714,17 @@ module tb_top #(
     ready_low_at = arg_int("ready_low_at", -1);
     ready_low_cycles = arg_int("ready_low_cycles", 0);
     window_cycles = 0;
+    window_stalls = 0;
+    closed = 1'b0;
+    late_words = 0;
+    stalled_cycles = 0;
+    stall_run = 0;
+    longest_stall = 0;
+    held_before_reset = 0;
+    held_after_reset = 0;
+    held_offered = 0;
+    hold_ready_high = 0;
+    hold_released = 1'b0;
     if (reset_at < 0 && (arg_int("ready_low_before_reset", -1) >= 0 ||
                          arg_int("ready_low_after_reset", -1) >= 0)) begin
       sb.note(1'b0, "a hold around the reset needs reset_at");
@@ -611,6 +749,7 @@ module tb_top #(
     // Full run, with the arrivals of the reset probe left out
     @(posedge clk);
     arrivals.delete();
+    loops.delete();
     run_setup_ops();
     main_run = 1'b1;
     start_stream();
@@ -631,7 +770,13 @@ module tb_top #(
              sb.events_observed, sb.events_expected());
     stop_stream();
 
+    // From here any output is extra. The window is kept open long enough for
+    // a further event to be processed and sent.
+    closed = 1'b1;
     read_counters();
+    wait_cycles(CLOSED_CYCLES);
+    sb.note(late_words == 0, $sformatf("%0d cycles with output after the last expected event",
+                                       late_words));
     finish_run();
   end
 

@@ -21,6 +21,41 @@ package tb_top_pkg;
     end
   endfunction
 
+  // FIELD PARSING
+  // Every number read from a case file or a plusarg goes through these, and
+  // a field that does not parse whole fails the run instead of keeping an
+  // earlier value.
+  int unsigned parse_errors;
+
+  function automatic bit parse_dec(string text, output longint value);
+    int start;
+    value = 0;
+    if (text.len() == 0) return 1'b0;
+    start = (text[0] == "-") ? 1 : 0;
+    if (start == text.len()) return 1'b0;
+    for (int i = start; i < text.len(); i++) begin
+      if (text[i] < "0" || text[i] > "9") return 1'b0;
+      value = value * 10 + longint'(text[i] - "0");
+    end
+    if (start != 0) value = -value;
+    return 1'b1;
+  endfunction
+
+  function automatic bit parse_hex(string text, int digits, output logic [63:0] value);
+    byte c;
+    value = '0;
+    if (text.len() == 0 || text.len() > digits) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      c = text[i];
+      value = value << 4;
+      if (c >= "0" && c <= "9") value[3:0] = 4'(c - "0");
+      else if (c >= "a" && c <= "f") value[3:0] = 4'(c - "a" + 10);
+      else if (c >= "A" && c <= "F") value[3:0] = 4'(c - "A" + 10);
+      else return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // RUN ARGUMENTS
   // A plusarg on the command line wins over the same one in <dir>/tb.txt.
   string file_args[string];
@@ -66,10 +101,18 @@ package tb_top_pkg;
 
   function automatic longint arg_int(string name, longint default_value);
     longint value;
+    string  text;
     load_file_args();
-    if ($value$plusargs({name, "=%d"}, value)) return value;
-    if (file_args.exists(name) && $sscanf(file_args[name], "%d", value) == 1) return value;
-    return default_value;
+    if (!$value$plusargs({name, "=%s"}, text)) begin
+      if (!file_args.exists(name)) return default_value;
+      text = file_args[name];
+    end
+    if (!parse_dec(text, value)) begin
+      $display("ERROR run argument %s=%s is not a decimal number", name, text);
+      parse_errors++;
+      return default_value;
+    end
+    return value;
   endfunction
 
   function automatic string arg_string(string name, string default_value);
@@ -91,6 +134,7 @@ package tb_top_pkg;
     string         words    [$];
     longint        cycle;
     int            layer;
+    longint        layer_value;
     logic   [63:0] word;
     longint        previous;
     bit            ok;
@@ -116,10 +160,14 @@ package tb_top_pkg;
         ok = 1'b0;
         continue;
       end
-      void'($sscanf(words[0], "%d", cycle));
-      void'($sscanf(words[1], "%d", layer));
-      void'($sscanf(words[2], "%h", word));
-      if (layer < 1 || layer > NUM_LAYERS || cycle < previous) begin
+      if (!parse_dec(words[0], cycle) || !parse_dec(words[1], layer_value) ||
+          !parse_hex(words[2], 16, word)) begin
+        $display("ERROR %s: unparsed field in '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      layer = int'(layer_value);
+      if (layer_value < 1 || layer_value > NUM_LAYERS || cycle < previous) begin
         $display("ERROR %s: bad line '%s'", path, line);
         ok = 1'b0;
         continue;
@@ -159,20 +207,20 @@ package tb_top_pkg;
 
   // An option token of a register line, key=value with a hex value
   function automatic bit apb_option(string token, ref apb_op_t op);
-    int    split;
-    string key;
-    int    value;
+    int          split;
+    string       key;
+    logic [63:0] value;
     split = equals_at(token);
     if (split == 0) return 1'b0;
     key = token.substr(0, split - 1);
-    if (split + 1 >= token.len() || $sscanf(token.substr(split + 1, token.len() - 1), "%h", value)
-        != 1) begin
+    if (split + 1 >= token.len() || !parse_hex(token.substr(split + 1, token.len() - 1), 8, value))
+    begin
       return 1'b0;
     end
     case (key)
       "strb":  op.strb = 4'(value);
       "prot":  op.prot = 3'(value);
-      "idle":  op.idle = value;
+      "idle":  op.idle = int'(value);
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -188,6 +236,8 @@ package tb_top_pkg;
     apb_op_t op;
     bit      ok;
     bit      options_ok;
+    logic [63:0] field;
+    logic [63:0] data;
     ok = 1'b1;
     ops.delete();
     fd = $fopen(path, "r");
@@ -210,7 +260,11 @@ package tb_top_pkg;
       op.text = line;
       if (line.len() > 0 && line[line.len()-1] == "\n") op.text = line.substr(0, line.len() - 2);
       if (token[0][0] == "@") begin
-        void'($sscanf(token[0].substr(1, token[0].len() - 1), "%d", op.cycle));
+        if (!parse_dec(token[0].substr(1, token[0].len() - 1), op.cycle) || op.cycle < 0) begin
+          $display("ERROR %s: bad cycle in '%s'", path, line);
+          ok = 1'b0;
+          continue;
+        end
         first = 1;
       end
       if (count - first < 2) begin
@@ -231,8 +285,19 @@ package tb_top_pkg;
         continue;
       end
       count = fields;
-      void'($sscanf(token[first+1], "%h", op.addr));
-      if (count - first >= 3) void'($sscanf(token[first+2], "%h", op.data));
+      if (!parse_hex(token[first+1], 4, field) || (count - first >= 3 &&
+                                                    !parse_hex(token[first+2], 8, data))) begin
+        $display("ERROR %s: unparsed address or data in '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      if (count - first > 3) begin
+        $display("ERROR %s: extra field in '%s'", path, line);
+        ok = 1'b0;
+        continue;
+      end
+      op.addr = field[15:0];
+      if (count - first >= 3) op.data = data[31:0];
       case (token[first])
         "W":  op.kind = APB_WRITE;
         "WE": op.kind = APB_WRITE_REFUSED;
@@ -317,7 +382,10 @@ package tb_top_pkg;
           $display("ERROR %s: bad line '%s'", path, line);
           return 1'b0;
         end
-        void'($sscanf(first, "%h", entry.word));
+        if (mark != count - 1 || !parse_hex(first, 16, entry.word)) begin
+          $display("ERROR %s: unparsed line '%s'", path, line);
+          return 1'b0;
+        end
         if (at_event_start) begin
           event_first.push_back(expected.size());
           event_optional.push_back(optional);
@@ -545,6 +613,40 @@ package tb_top_pkg;
             arrivals[i].item_trunc
         );
       endcase
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // SEED LOOP
+  // Each event of each engine as the testbench sees its seed loop: the
+  // seed hits taken by a lane or dropped for having no road, from the
+  // coincidence output and the lanes' free flags, and beside them the loop
+  // time and seed count that the engine's end marker reports
+  typedef struct {
+    bit              engine;
+    int unsigned     tag;
+    longint unsigned takes;
+    longint unsigned first;         // cycle of the first take
+    longint unsigned last;          // cycle of the last take
+    longint unsigned stalls;        // cycles with a seed hit waiting for a lane
+    longint unsigned design_loop;
+    longint unsigned design_seeds;
+    bit              cut;
+    bit              ended;         // the end marker has left the engine
+  } loop_t;
+
+  loop_t loops[$];
+
+  function automatic bit write_loops(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) return 1'b0;
+    foreach (loops[i]) begin
+      if (!loops[i].ended) continue;
+      $fdisplay(fd, "L %0d %0d %0d %0d %0d %0d %0d %0d %0d", loops[i].engine, loops[i].tag,
+                loops[i].takes, loops[i].first, loops[i].last, loops[i].stalls,
+                loops[i].design_loop, loops[i].design_seeds, loops[i].cut);
     end
     $fclose(fd);
     return 1'b1;
