@@ -367,7 +367,7 @@ def decode_track(words):
     return par, mask, ids
 
 
-def check(case_path, outdir, build, sink=None, reset_at=None, loop_trace=False):
+def check(case_path, outdir, build, sink=None, reset_at=None, probes=False):
     case, stimulus, model = modelled(case_path, outdir, build)
     results = [r for r in model["results"] if not r.stalled]
     tally = Tally()
@@ -467,7 +467,10 @@ def check(case_path, outdir, build, sink=None, reset_at=None, loop_trace=False):
             unpredicted_match += shown == words
     tally.check(index == len(observed), f"{len(observed) - index} unexpected events at the end")
     check_full_buffers(results, compared, os.path.join(outdir, "arrivals.txt"), tally)
-    check_arrivals(results, compared, os.path.join(outdir, "arrivals.txt"), tally)
+    if probes:
+        check_arrivals(results, compared, os.path.join(outdir, "arrivals.txt"), tally)
+    else:
+        print("arrivals: not checked, the run has no probe at duplicate removal")
     dropped = len(dropped_results)
     if backpressure:
         print(f"events dropped whole: {dropped}")
@@ -481,7 +484,7 @@ def check(case_path, outdir, build, sink=None, reset_at=None, loop_trace=False):
     notes = {}
     expected = expected_counters_observed(model, compared, dropped, notes)
     loops = None
-    if loop_trace:
+    if probes:
         loops = check_loops(results, compared, counters, model,
                             os.path.join(outdir, "loops.txt"), tally, expected, notes)
     else:

@@ -660,8 +660,9 @@ def main(argv=None):
     parser.add_argument("--ready-pct", type=int, help="sink of the run, if not the case's")
     parser.add_argument("--stall-at-first", type=int)
     parser.add_argument("--reset-at", type=int, help="stream cycle of a mid-run reset")
-    parser.add_argument("--loop-trace", action="store_true",
-                        help="the run left the testbench's seed loop trace in loops.txt")
+    parser.add_argument("--probes", action="store_true",
+                        help="the run left the records of the testbench's probes (arrivals.txt "
+                             "and loops.txt)")
     args = parser.parse_args(argv)
     build = parse_build(args.build)
     if args.mode == "gen":
@@ -672,7 +673,7 @@ def main(argv=None):
                                             ("stall_at_first", args.stall_at_first))
             if value is not None}
     failed = case_report(args.case, args.outdir, build)
-    status = lst_check.check(args.case, args.outdir, build, sink, args.reset_at, args.loop_trace)
+    status = lst_check.check(args.case, args.outdir, build, sink, args.reset_at, args.probes)
     return 1 if failed else status
 
 

@@ -35,7 +35,7 @@ package tb_top_pkg;
     if (start == text.len()) return 1'b0;
     for (int i = start; i < text.len(); i++) begin
       if (text[i] < "0" || text[i] > "9") return 1'b0;
-      value = value * 10 + longint'(text[i] - "0");
+      value = value * 10 + longint'(text[i]) - longint'("0");
     end
     if (start != 0) value = -value;
     return 1'b1;
@@ -49,8 +49,8 @@ package tb_top_pkg;
       c = text[i];
       value = value << 4;
       if (c >= "0" && c <= "9") value[3:0] = 4'(c - "0");
-      else if (c >= "a" && c <= "f") value[3:0] = 4'(c - "a" + 10);
-      else if (c >= "A" && c <= "F") value[3:0] = 4'(c - "A" + 10);
+      else if (c >= "a" && c <= "f") value[3:0] = 4'(int'(c) - int'("a") + 10);
+      else if (c >= "A" && c <= "F") value[3:0] = 4'(int'(c) - int'("A") + 10);
       else return 1'b0;
     end
     return 1'b1;
@@ -167,7 +167,7 @@ package tb_top_pkg;
         continue;
       end
       layer = int'(layer_value);
-      if (layer_value < 1 || layer_value > NUM_LAYERS || cycle < previous) begin
+      if (layer_value < 1 || layer_value > longint'(NUM_LAYERS) || cycle < previous) begin
         $display("ERROR %s: bad line '%s'", path, line);
         ok = 1'b0;
         continue;

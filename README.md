@@ -568,7 +568,32 @@ Each top-level case is generated at test time by the reference model in
 observed words and counters after the run. Under backpressure an event may
 be missing from the output only where the rows that earlier events still
 held once it was ready allow a drop, and every such event must be counted in
-`TOT_DROPPED`. The unit test `regs` compares the register tables of
+`TOT_DROPPED`. A track dropped by a full output buffer is held to the same
+rows. The model check also has these rules:
+
+- Every case names in `shows` the faults it exists for (a cut, a full
+  candidate or output buffer, a dropped event, framing or window drops, a
+  version change, a lane stall and others), and each must have happened in
+  the run. A case of plain operation gives an empty list.
+- The count entered in each trailer must equal the candidates that reached
+  duplicate removal, capped at 128, and an engine whose end marker arrived
+  without the cut flag keeps its whole prefix in a cut event.
+- Output that left before a mid-run reset is checked as a prefix of the run,
+  drops included.
+- Every counter left out of the comparison is named in the run log with its
+  reason, and a counter left out without one fails.
+- A track whose double-precision fit has no solution is counted, printed and
+  counted against the fit target.
+
+The testbench fails a run whose model expects no event unless its case says
+so (`no_output` in its `tb` settings), and it watches the output for 2,000
+cycles after the last expected event, so any later word fails the run. Each
+sink or source setting of a run must have acted on it, and the hold around a
+mid-run reset must have lasted the cycles asked and met an offered word.
+Every number in a case file or run argument must parse whole. The loop rate
+comes from a seed loop trace (`dv/tb/tb_loop_trace.sv`), which times each
+event's loop from the hand-off between coincidence and the lanes. Each
+uncut event's end marker, `EV_LOOP` and `TOT_LOOP` must agree with it. The unit test `regs` compares the register tables of
 `doc/interface.rst` with `sw/lst_regs.h` (addresses, fields, reset values
 and array sizes), fails where they differ, and then checks every APB address
 of the register block against those tables: mapped or not, reset value,
