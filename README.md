@@ -482,7 +482,8 @@ are fixed and pass. In short:
 - pnr/store. The store has not been laid out at the minimal build's 10
   readers on 3 copies (38,396 cells). The last store layout missed hold at
   BC by 5.8 ps.
-- dv/weak-checks. Several top-level checks are weaker than they read (output before a mid-run reset, uncertain cut events, out_full, the loop rate from the design's own counter, empty runs), listed in `dv/known_issues.txt`.
+- dv/weak-checks. A few top-level checks stay weaker than they read (the lower bound on a cut engine's prefix, the stimulus-side case faults, the seed loop trace's internal nets), listed in `dv/known_issues.txt`.
+- dv/checks-unrun. The strengthened top-level checks have been linted and tried on doctored model output but not yet built and run at the top level.
 - spec/port-gaps. The interface specification is silent or ambiguous on about twenty port-level cases (reset edges, counter and APB write timing, COMMIT against FIT_CMD, malformed and cut together, the backpressure guarantee and the completion bound at the ports), listed in `dv/known_issues.txt`.
 - pnr/macro-corners. The macro Liberty files have one typical view, and the
   macros are timed alike at both corners.
