@@ -49,6 +49,8 @@ package tb_perf_pkg;
 
   localparam int unsigned CLASSES = 8;
 
+  typedef int int_queue_t[$];
+
   function automatic string class_name(input int unsigned kind);
     case (kind)
       SPLIT_HIT:     return "hit";
@@ -96,17 +98,11 @@ package tb_perf_pkg;
     return tb_top_pkg::arg_int("perf_split", ways > 1 ? 1 : 0) != 0;
   endfunction
 
+  // Projection split classes in the shared line format
   function automatic string split_line(input int unsigned counts[CLASSES]);
-    string line;
-    longint unsigned total;
-    line  = "";
-    total = 0;
-    for (int c = 0; c < CLASSES; c++) begin
-      if (c != 0) line = {line, ", "};
-      line = {line, $sformatf("%s %0d", class_name(c), counts[c])};
-      total += 64'(counts[c]);
-    end
-    return {line, $sformatf(" of %0d", total)};
+    int unsigned wide[CYCLE_CLASSES];
+    foreach (wide[c]) wide[c] = (c < CLASSES) ? counts[c] : 0;
+    return count_line(wide, CLASSES, 1'b0);
   endfunction
 
   // Banks of the hits that one store response carries, each by its own bin.
@@ -142,6 +138,133 @@ package tb_perf_pkg;
       return $countones(pair.valid);
     end
     return 1;
+  endfunction
+
+  // ENGINE CYCLES
+  // Each cycle of an engine from its start to its release gets one class,
+  // the state of the most upstream stage that still holds work of the
+  // event: the seed loop until its last seed hit is dispatched, then the
+  // lanes while one holds a seed hit, then the seed-parameter stages, seed
+  // FIFOs and ways while one holds an item, then the output. Inside the
+  // lanes or the ways a cycle is working where one of them moves, else a
+  // wait on the shared resource that most of them wait on, else latency.
+  // The same classes count lane cycles and way cycles.
+  //   loop        seed read, align, coinc or dispatch, and the start marker
+  //   pse         an encoder sends a road or halts, and no lane walks
+  //   expand      a lane walks its bins or hands an item to the deal, or
+  //               its plan, lookup or R-z stages have it in flight
+  //   par         the item is in the seed-parameter stage or seed FIFO
+  //   way         a way's searches are in flight, compare, join or skip
+  //   store       a projection search takes hits from a store response
+  //   output      candidates, completions and the end marker leave
+  //   read port   a read waits for a lookup port of its store copy
+  //   lane read   a lane waits for the response to its bin reads
+  //   bank        a projection read waits for a bank grant
+  //   seed slot   a lane item waits for a seed hit table slot
+  //   seed FIFO   a lane item waits because no way's seed-parameter stage
+  //               takes items (their seed FIFOs are full)
+  //   deal        ways take items, but other lanes were dealt them
+  //   cand FIFO   a way's candidate waits for the project output stage
+  //   back        the engine output waits on fit, dedup or egress
+  //   cut         the cut event ends its prefix
+  //   idle        no stage holds work of the event
+  typedef enum int unsigned {
+    CYC_LOOP,
+    CYC_PSE,
+    CYC_EXPAND,
+    CYC_PAR,
+    CYC_WAY,
+    CYC_STORE,
+    CYC_OUTPUT,
+    CYC_PORT,
+    CYC_LANE_READ,
+    CYC_BANK,
+    CYC_SLOT,
+    CYC_SEED_FIFO,
+    CYC_DEAL,
+    CYC_CAND,
+    CYC_BACK,
+    CYC_CUT,
+    CYC_IDLE
+  } cycle_t;
+
+  localparam int unsigned CYCLE_CLASSES = 17;
+  localparam int unsigned MAX_LANES = 8;
+
+  function automatic string cycle_name(input int unsigned kind);
+    case (kind)
+      CYC_LOOP:      return "loop";
+      CYC_PSE:       return "pse";
+      CYC_EXPAND:    return "expand";
+      CYC_PAR:       return "par";
+      CYC_WAY:       return "way";
+      CYC_STORE:     return "store";
+      CYC_OUTPUT:    return "output";
+      CYC_PORT:      return "read port";
+      CYC_LANE_READ: return "lane read";
+      CYC_BANK:      return "bank";
+      CYC_SLOT:      return "seed slot";
+      CYC_SEED_FIFO: return "seed FIFO";
+      CYC_DEAL:      return "deal";
+      CYC_CAND:      return "cand FIFO";
+      CYC_BACK:      return "back";
+      CYC_CUT:       return "cut";
+      default:       return "idle";
+    endcase
+  endfunction
+
+  // Counts by class and their total. The engine cycle classes leave out
+  // the empty ones.
+  function automatic string count_line(input int unsigned counts[CYCLE_CLASSES],
+                                       input int unsigned classes, input bit engine_classes);
+    string line;
+    longint unsigned total;
+    line  = "";
+    total = 0;
+    for (int c = 0; c < int'(classes); c++) begin
+      total += 64'(counts[c]);
+      if (engine_classes && counts[c] == 0) continue;
+      if (line != "") line = {line, ", "};
+      line = {line, $sformatf("%s %0d", engine_classes ? cycle_name(c) : class_name(c), counts[c])};
+    end
+    return {line, $sformatf(" of %0d", total)};
+  endfunction
+
+  // Flags of each lane in the cycle that the last rising edge closed,
+  // written by the lane probe and read by the engine probe at the falling edge
+  typedef struct {
+    bit out_valid;
+    bit out_take;
+    bit walk;       // a walk step of expand
+    bit pse_move;   // the encoder sends a road or halts
+    bit read_wait;  // the lookup waits for bin read records
+    bit req_held;   // a bin read is offered and not accepted
+  } lane_flags_t;
+
+  lane_flags_t lane_now[2][MAX_LANES];
+
+  // Search class of each way and projection layer in that cycle
+  split_t way_now[2][MAX_WAYS][3];
+
+  // Indices of the SLOWEST largest values above a floor, the earlier index
+  // first on a tie
+  function automatic int_queue_t largest(input longint unsigned values[$],
+                                         input longint unsigned floor);
+    int picked[$];
+    bit taken [$];
+    foreach (values[i]) taken.push_back(1'b0);
+    for (int n = 0; n < int'(SLOWEST); n++) begin
+      int best;
+      best = -1;
+      foreach (values[i]) begin
+        if (taken[i] || values[i] <= floor) continue;
+        if (best < 0 || values[i] > values[best]) best = i;
+      end
+      if (best < 0) break;
+      taken[best] = 1'b1;
+      picked.push_back(best);
+    end
+    return picked;
   endfunction
 
   // Index of a generate scope in an instance path, as in g_layer[j]
@@ -371,19 +494,9 @@ module tb_perf_evseq
   // Longest waits from fill to start, with what held each
   function automatic void report_waits();
     int picked[$];
-    for (int n = 0; n < int'(tb_perf_pkg::SLOWEST); n++) begin
-      int best;
-      best = -1;
-      for (int i = 0; i < int'(event_count); i++) begin
-        bit seen;
-        seen = 1'b0;
-        foreach (picked[p]) if (picked[p] == i) seen = 1'b1;
-        if (seen || wait_of(i) <= 2) continue;
-        if (best < 0 || wait_of(i) > wait_of(best)) best = i;
-      end
-      if (best < 0) break;
-      picked.push_back(best);
-    end
+    longint unsigned waits[$];
+    for (int i = 0; i < int'(event_count); i++) waits.push_back(wait_of(i));
+    picked = tb_perf_pkg::largest(waits, 2);
 
     foreach (picked[n]) begin
       event_t record;
@@ -425,23 +538,42 @@ module tb_perf_engine
   import lst_pkg::*;
 #(
     parameter bit          ENGINE = 1'b0,
-    parameter int unsigned WAYS   = 1
+    parameter int unsigned WAYS   = 1,
+    parameter int unsigned LANES  = 1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  ev_start,
-    input lst_evctx_t            ev_ctx,
-    input logic                  ev_done,
-    input logic                  flush,
-    input logic                  loop_timed,
-    input logic                  out_valid,
-    input logic                  out_ready,
-    input lst_item_t             out,
-    input logic       [WAYS-1:0] proj_valid,
-    input logic       [WAYS-1:0] proj_ready,
-    input logic                  cand_valid,
-    input logic                  cand_ready,
-    input logic       [WAYS-1:0] drop_valid
+    input logic clk,
+    input logic rst_n,
+    input logic ev_start,
+    input lst_evctx_t ev_ctx,
+    input logic ev_done,
+    input logic flush,
+    input logic loop_timed,
+    input logic out_valid,
+    input logic out_ready,
+    input lst_item_t out,
+    input logic [WAYS-1:0] proj_valid,
+    input logic [WAYS-1:0] proj_ready,
+    input logic cand_valid,
+    input logic cand_ready,
+    input logic [WAYS-1:0] drop_valid,
+    // cycle classes
+    input logic state_idle,
+    input logic state_start,
+    input logic state_prefix,
+    input logic state_end,
+    input logic loop_busy,  // seed read, align or coinc holds a seed hit
+    input logic dispatch_held,  // coinc offers a seed hit and no lane is free
+    input logic disp_take,
+    input logic noroad,
+    input logic [LANES-1:0] lane_enter,  // a lane takes a seed hit with roads
+    input logic [LANES-1:0] lane_close,  // a lane's closing item is taken
+    input logic [LANES-1:0] lane_held,
+    input logic [WAYS-1:0] merge_valid,
+    input logic [WAYS-1:0] merge_ready,
+    input logic [WAYS-1:0] way_valid,
+    input logic [WAYS-1:0] way_ready,
+    input logic [WAYS-1:0] way_drop,
+    input logic output_busy  // the project output stage or candidate queue holds an entry
 );
 
   localparam int unsigned EVENTS = tb_perf_pkg::EVENTS;
@@ -460,6 +592,11 @@ module tb_perf_engine
     longint unsigned drain;
     int unsigned     dealt;        // items into the ways
     int unsigned     left;         // items out of projection, candidates and drops
+    bit              dispatched;   // a seed hit has left coinc
+    longint unsigned dispatch_at;  // the first did
+    longint unsigned leave_at;     // the last seed hit left the lanes
+    int unsigned     seeds_left;   // seed hits out of the lanes or dropped with no road
+    int unsigned     seeds_read;   // seed hits in the end marker
   } event_t;
 
   longint unsigned seeds;
@@ -505,6 +642,17 @@ module tb_perf_engine
         end
         events[current].dealt += $countones(proj_valid & proj_ready);
         events[current].left += $countones(drop_valid) + 32'(cand_valid && cand_ready);
+        if (disp_take && !events[current].dispatched) begin
+          events[current].dispatched  = 1'b1;
+          events[current].dispatch_at = cycle;
+        end
+        if ((disp_take && noroad) || (lane_close != '0)) begin
+          events[current].seeds_left += 32'(disp_take && noroad) + $countones(lane_close);
+          events[current].leave_at = cycle;
+        end
+        if (out_valid && out_ready && (out.kind == ITEM_END)) begin
+          events[current].seeds_read = 32'(out.mark.seeds[ENGINE]);
+        end
         if (!events[current].projected && ((proj_valid & proj_ready) != '0)) begin
           events[current].projected = 1'b1;
           events[current].item_at   = cycle;
@@ -526,7 +674,8 @@ module tb_perf_engine
         if (current >= 0) begin
           events[current].released = 1'b1;
           events[current].released_at = cycle;
-          events[current].loop = loop_end_at - started_at;
+          count_behind(current);
+          events[current].loop  = loop_end_at - started_at;
           events[current].lanes = lanes_end - loop_end_at;
           events[current].drain = cycle - lanes_end;
         end
@@ -549,8 +698,209 @@ module tb_perf_engine
         event_count++;
       end
     end
+    take_snapshot();
     cycle++;
   end
+
+  // CYCLE CLASSES
+  // The rising edge keeps the engine's signals of the cycle it closes, and
+  // the falling edge classifies that cycle, once every lane and way probe
+  // has written its own flags for it into the package.
+  typedef struct {
+    int             event_index;    // -1 where the cycle belongs to no kept event
+    bit             state_idle;
+    bit             state_start;
+    bit             state_prefix;
+    bit             state_end;
+    bit             loop_busy;
+    bit             dispatch_held;
+    bit             out_valid;
+    bit             out_ready;
+    bit             output_busy;
+    bit             merge_ready;    // some way's seed-parameter stage takes an item
+    bit [LANES-1:0] lane_busy;
+    bit [LANES-1:0] lane_held;
+    bit [WAYS-1:0]  way_busy;
+    bit [WAYS-1:0]  cand_wait;
+  } snapshot_t;
+
+  snapshot_t snapshot;
+  int unsigned lane_seeds[LANES];  // seed hits taken by a lane and not yet closed
+  int unsigned way_items[WAYS];  // items dealt to a way and not yet out of it
+
+  int unsigned cycles[EVENTS][tb_perf_pkg::CYCLE_CLASSES];
+  int unsigned lane_cycles[EVENTS][tb_perf_pkg::CYCLE_CLASSES];  // summed over lanes
+  int unsigned way_cycles[EVENTS][tb_perf_pkg::CYCLE_CLASSES];  // summed over ways
+  int unsigned way_view[EVENTS][tb_perf_pkg::CYCLE_CLASSES];  // ways as a group while one holds an item
+
+  longint unsigned behind_seeds;
+  longint unsigned behind_cycles;
+  int unsigned behind_events;
+  int unsigned behind_cut;
+
+  function automatic void take_snapshot();
+    snapshot.event_index = (running && current >= 0) ? current : -1;
+    snapshot.state_idle = state_idle;
+    snapshot.state_start = state_start;
+    snapshot.state_prefix = state_prefix;
+    snapshot.state_end = state_end;
+    snapshot.loop_busy = loop_busy;
+    snapshot.dispatch_held = dispatch_held;
+    snapshot.out_valid = out_valid;
+    snapshot.out_ready = out_ready;
+    snapshot.output_busy = output_busy;
+    snapshot.merge_ready = (merge_ready != '0);
+    snapshot.lane_held = lane_held;
+    for (int i = 0; i < LANES; i++) snapshot.lane_busy[i] = (lane_seeds[i] != 0);
+    for (int w = 0; w < WAYS; w++) begin
+      snapshot.way_busy[w]  = (way_items[w] != 0);
+      snapshot.cand_wait[w] = way_valid[w] && !way_ready[w] && !way_drop[w];
+    end
+
+    // Occupancy after this cycle
+    for (int i = 0; i < LANES; i++) begin
+      if (flush) lane_seeds[i] = 0;
+      else lane_seeds[i] = lane_seeds[i] + 32'(lane_enter[i]) - 32'(lane_close[i]);
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (flush) way_items[w] = 0;
+      else begin
+        way_items[w] = way_items[w] + 32'(merge_valid[w] && merge_ready[w])
+            - 32'(way_valid[w] && way_ready[w]);
+      end
+    end
+  endfunction
+
+  function automatic tb_perf_pkg::cycle_t lane_class(input int i);
+    tb_perf_pkg::lane_flags_t flags;
+    flags = tb_perf_pkg::lane_now[ENGINE][i];
+    if (flags.out_take || flags.walk) return tb_perf_pkg::CYC_EXPAND;
+    if (flags.pse_move) return tb_perf_pkg::CYC_PSE;
+    if (flags.out_valid) begin
+      if (!snapshot.lane_held[i]) return tb_perf_pkg::CYC_SLOT;
+      if (!snapshot.merge_ready) return tb_perf_pkg::CYC_SEED_FIFO;
+      return tb_perf_pkg::CYC_DEAL;
+    end
+    if (flags.req_held) return tb_perf_pkg::CYC_PORT;
+    if (flags.read_wait) return tb_perf_pkg::CYC_LANE_READ;
+    return tb_perf_pkg::CYC_EXPAND;
+  endfunction
+
+  // The way's three searches, a hit first, then a bank and a lookup port
+  function automatic tb_perf_pkg::cycle_t way_class(input int w);
+    logic [tb_perf_pkg::CLASSES-1:0] seen;
+    seen = '0;
+    for (int k = 0; k < 3; k++) seen[tb_perf_pkg::way_now[ENGINE][w][k]] = 1'b1;
+    if (seen[tb_perf_pkg::SPLIT_HIT]) return tb_perf_pkg::CYC_STORE;
+    if (seen[tb_perf_pkg::SPLIT_BANK]) return tb_perf_pkg::CYC_BANK;
+    if (seen[tb_perf_pkg::SPLIT_LOOKUP]) return tb_perf_pkg::CYC_PORT;
+    if (snapshot.cand_wait[w]) return tb_perf_pkg::CYC_CAND;
+    if (seen != (tb_perf_pkg::CLASSES'(1) << tb_perf_pkg::SPLIT_IDLE)) return tb_perf_pkg::CYC_WAY;
+    return tb_perf_pkg::CYC_PAR;
+  endfunction
+
+  // A group moves where one member moves, and otherwise waits on the shared
+  // resource that most members wait on, the earlier in the list on a tie
+  function automatic tb_perf_pkg::cycle_t group_class(
+      input int unsigned counts[tb_perf_pkg::CYCLE_CLASSES], input tb_perf_pkg::cycle_t moves[$],
+      input tb_perf_pkg::cycle_t waits[$], input tb_perf_pkg::cycle_t latency[$]);
+    tb_perf_pkg::cycle_t best;
+    foreach (moves[m]) if (counts[moves[m]] != 0) return moves[m];
+    best = tb_perf_pkg::CYC_IDLE;
+    foreach (waits[v]) begin
+      if (counts[waits[v]] != 0 && (best == tb_perf_pkg::CYC_IDLE || counts[waits[v]] > counts[best]))
+        best = waits[v];
+    end
+    if (best != tb_perf_pkg::CYC_IDLE) return best;
+    foreach (latency[l]) if (counts[latency[l]] != 0) return latency[l];
+    return tb_perf_pkg::CYC_IDLE;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && snapshot.event_index >= 0) begin
+      int e;
+      int unsigned lanes[tb_perf_pkg::CYCLE_CLASSES];
+      int unsigned ways[tb_perf_pkg::CYCLE_CLASSES];
+      tb_perf_pkg::cycle_t lane_group;
+      tb_perf_pkg::cycle_t way_group;
+      tb_perf_pkg::cycle_t kind;
+
+      e = snapshot.event_index;
+      foreach (lanes[c]) lanes[c] = 0;
+      foreach (ways[c]) ways[c] = 0;
+
+      for (int i = 0; i < LANES; i++) begin
+        if (snapshot.lane_busy[i] && i < int'(tb_perf_pkg::MAX_LANES)) lanes[lane_class(i)]++;
+        else lanes[tb_perf_pkg::CYC_IDLE]++;
+      end
+      for (int w = 0; w < WAYS; w++) begin
+        if (snapshot.way_busy[w] && w < int'(tb_perf_pkg::MAX_WAYS)) ways[way_class(w)]++;
+        else ways[tb_perf_pkg::CYC_IDLE]++;
+      end
+      lane_group = group_class(
+        lanes,
+        '{tb_perf_pkg::CYC_EXPAND, tb_perf_pkg::CYC_PSE},
+        '{
+            tb_perf_pkg::CYC_SEED_FIFO,
+            tb_perf_pkg::CYC_DEAL,
+            tb_perf_pkg::CYC_SLOT,
+            tb_perf_pkg::CYC_PORT,
+            tb_perf_pkg::CYC_LANE_READ
+        },
+        '{tb_perf_pkg::CYC_EXPAND}
+      );
+      way_group = group_class(
+        ways,
+        '{tb_perf_pkg::CYC_STORE},
+        '{tb_perf_pkg::CYC_BANK, tb_perf_pkg::CYC_PORT, tb_perf_pkg::CYC_CAND},
+        '{tb_perf_pkg::CYC_WAY, tb_perf_pkg::CYC_PAR}
+      );
+
+      // Most upstream stage with work of the event
+      if (snapshot.state_prefix) begin
+        kind = tb_perf_pkg::CYC_CUT;
+      end else if (snapshot.state_end) begin
+        kind = snapshot.out_ready ? tb_perf_pkg::CYC_OUTPUT : tb_perf_pkg::CYC_BACK;
+      end else if (snapshot.state_start && !snapshot.out_ready) begin
+        kind = tb_perf_pkg::CYC_BACK;
+      end else if (snapshot.state_idle || snapshot.state_start
+                   || (snapshot.loop_busy && !snapshot.dispatch_held)) begin
+        kind = tb_perf_pkg::CYC_LOOP;
+      end else if (snapshot.loop_busy || snapshot.lane_busy != '0) begin
+        kind = (lane_group == tb_perf_pkg::CYC_IDLE) ? tb_perf_pkg::CYC_EXPAND : lane_group;
+      end else if (snapshot.way_busy != '0) begin
+        kind = way_group;
+      end else if (snapshot.output_busy) begin
+        kind = (snapshot.out_valid && !snapshot.out_ready) ? tb_perf_pkg::CYC_BACK
+            : tb_perf_pkg::CYC_OUTPUT;
+      end else begin
+        kind = tb_perf_pkg::CYC_IDLE;
+      end
+
+      cycles[e][kind]++;
+      foreach (lanes[c]) lane_cycles[e][c] += lanes[c];
+      foreach (ways[c]) way_cycles[e][c] += ways[c];
+      if (snapshot.way_busy != '0) way_view[e][way_group]++;
+    end
+  end
+
+  // Seed hits that left the lanes, from the first seed hit out of coinc to
+  // the last out of the lanes, both cycles counted, on events not cut
+  function automatic void count_behind(input int index);
+    if (events[index].cut) begin
+      behind_cut++;
+      return;
+    end
+    if (events[index].seeds_left != events[index].seeds_read) begin
+      $error("engine %s event tag %0d: %0d seed hits left the lanes of %0d read",
+             ENGINE ? "B" : "A", events[index].tag, events[index].seeds_left,
+             events[index].seeds_read);
+    end
+    if (events[index].seeds_left == 0) return;
+    behind_seeds += 64'(events[index].seeds_left);
+    behind_cycles += events[index].leave_at - events[index].dispatch_at + 1;
+    behind_events++;
+  endfunction
 
   always @(tb_perf_pkg::report) begin
     if (loop_cycles != 0) begin
@@ -562,12 +912,88 @@ module tb_perf_engine
           "PERF engine %s: slowest event %0d cycles: loop %0d, lanes after the loop %0d, projection and drain %0d",
           ENGINE ? "B" : "A", slowest, slowest_loop, slowest_lanes, slowest_drain);
     end
+    if (behind_cycles != 0) begin
+      $display(
+          "PERF engine %s: seed hits out of the lanes per cycle %0.3f (%0d seed hits in %0d cycles over %0d events, %0d cut events left out)",
+          ENGINE ? "B" : "A", real'(behind_seeds) / behind_cycles, behind_seeds, behind_cycles,
+          behind_events, behind_cut);
+    end
+    check_cycles();
+    report_cycles();
     check_split();
     if (tb_perf_pkg::split_printed(WAYS)) begin
       report_totals();
       report_split();
     end
   end
+
+  // Slowest released events, start to release, the earlier one first on a tie
+  function automatic tb_perf_pkg::int_queue_t slowest_events(input bit projected_only);
+    longint unsigned durations[$];
+    for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
+      durations.push_back((projected_only && !events[i].projected) ? 0 : duration(i));
+    end
+    return tb_perf_pkg::largest(durations, 0);
+  endfunction
+
+  // Every released event must have one class for each cycle from its start
+  function automatic void check_cycles();
+    int unsigned bad;
+    bad = 0;
+    for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
+      longint unsigned total;
+      if (!events[i].released) continue;
+      total = 0;
+      foreach (cycles[i][c]) total += 64'(cycles[i][c]);
+      if (total != duration(i)) begin
+        if (bad == 0) begin
+          $display("ERROR engine %s event tag %0d: %0d classified cycles from start to release %0d",
+                   ENGINE ? "B" : "A", events[i].tag, total, duration(i));
+        end
+        bad++;
+      end
+    end
+    if (bad != 0) $error("engine cycles: %0d events with a cycle count off their duration", bad);
+  endfunction
+
+  // All released events together, then the slowest
+  function automatic void report_cycles();
+    int unsigned all[tb_perf_pkg::CYCLE_CLASSES];
+    int unsigned released;
+    int picked[$];
+    string name;
+
+    name = ENGINE ? "B" : "A";
+    released = 0;
+    foreach (all[c]) all[c] = 0;
+    for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
+      if (!events[i].released) continue;
+      released++;
+      foreach (all[c]) all[c] += cycles[i][c];
+    end
+    if (released == 0) return;
+    $display("PERF engine %s: cycles of %0d events by class: %s", name, released,
+             tb_perf_pkg::count_line(all, tb_perf_pkg::CYCLE_CLASSES, 1'b1));
+
+    picked = slowest_events(1'b0);
+
+    foreach (picked[n]) begin
+      int i;
+      string prefix;
+      i = picked[n];
+      prefix = $sformatf("engine %s slowest %0d (tag %0d)", name, n + 1, events[i].tag);
+      $display("CYCLES %s: engine: %s", prefix, tb_perf_pkg::count_line(
+               cycles[i], tb_perf_pkg::CYCLE_CLASSES, 1'b1));
+      $display("CYCLES %s: lane cycles over %0d lanes: %s", prefix, LANES, tb_perf_pkg::count_line(
+               lane_cycles[i], tb_perf_pkg::CYCLE_CLASSES, 1'b1));
+      $display("CYCLES %s: way cycles over %0d ways: %s", prefix, WAYS, tb_perf_pkg::count_line(
+               way_cycles[i], tb_perf_pkg::CYCLE_CLASSES, 1'b1));
+      $display("CYCLES %s: ways as a group while one holds an item: %s", prefix,
+               tb_perf_pkg::count_line(way_view[i], tb_perf_pkg::CYCLE_CLASSES, 1'b1));
+      $display("CYCLES %s: %0d seed hits left the lanes %0d cycles after the first left coinc",
+               prefix, events[i].seeds_left, events[i].leave_at - events[i].dispatch_at + 1);
+    end
+  endfunction
 
   // Every projected event together, whole engine and per layer
   function automatic void report_totals();
@@ -640,7 +1066,6 @@ module tb_perf_engine
     end
   endfunction
 
-  // Slowest events of the engine, start to release, the earlier one first on a tie
   function automatic void report_split();
     int picked[$];
     string name;
@@ -648,19 +1073,7 @@ module tb_perf_engine
 
     name = ENGINE ? "B" : "A";
     first_layer = ENGINE ? 1 : 4;
-    for (int n = 0; n < int'(tb_perf_pkg::SLOWEST); n++) begin
-      int best;
-      best = -1;
-      for (int i = 0; i < int'(event_count) && i < int'(EVENTS); i++) begin
-        bit seen;
-        seen = 1'b0;
-        foreach (picked[p]) if (picked[p] == i) seen = 1'b1;
-        if (seen || !events[i].released || !events[i].projected) continue;
-        if (best < 0 || duration(i) > duration(best)) best = i;
-      end
-      if (best < 0) break;
-      picked.push_back(best);
-    end
+    picked = slowest_events(1'b1);
 
     foreach (picked[n]) begin
       int i;
@@ -756,6 +1169,44 @@ module tb_perf_expand_par
   always @(posedge clk) begin
     if (rst_n && ((in_valid & in_ready) != '0)) tb_perf_pkg::lanes_last_at[engine] = cycle;
     cycle++;
+  end
+
+endmodule
+
+// LANE
+// Flags of the lane in each cycle, for the engine cycle classes
+module tb_perf_lane
+  import lst_pkg::*;
+#(
+    parameter bit ENGINE = 1'b0
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       out_valid,
+    input logic       out_ready,
+    input logic       walk,
+    input logic       road_sent,
+    input logic       halt,
+    input logic       read_wait,
+    input logic [1:0] req_valid,
+    input logic [1:0] req_ready
+);
+
+  int unsigned lane;
+
+  initial lane = tb_perf_pkg::path_index($sformatf("%m"), "g_lane[");
+
+  always @(posedge clk) begin
+    if (rst_n && lane < tb_perf_pkg::MAX_LANES) begin
+      tb_perf_pkg::lane_now[ENGINE][lane] = '{
+          out_valid: out_valid,
+          out_take: out_valid && out_ready,
+          walk: walk,
+          pse_move: road_sent || halt,
+          read_wait: read_wait,
+          req_held: (req_valid & ~req_ready) != '0
+      };
+    end
   end
 
 endmodule
@@ -920,6 +1371,7 @@ module tb_perf_way
   always @(posedge clk) begin
     if (rst_n) begin
       for (int k = 0; k < 3; k++) begin
+        if (way < tb_perf_pkg::MAX_WAYS) tb_perf_pkg::way_now[ENGINE][way][k] = classify(k);
         tb_perf_pkg::count_split(ENGINE, way, k, classify(k));
         tb_perf_pkg::count_hits(ENGINE, k, 32'(hits_taken[k]));
       end
@@ -1158,23 +1610,42 @@ bind lst_evseq tb_perf_evseq u_perf (
 
 bind lst_engine tb_perf_engine #(
     .ENGINE(ENGINE),
-    .WAYS  (WAYS)
+    .WAYS  (WAYS),
+    .LANES (LANES)
 ) u_perf (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ev_start  (ev_start),
-    .ev_ctx    (ev_ctx),
-    .ev_done   (ev_done),
-    .flush     (flush),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ev_start(ev_start),
+    .ev_ctx(ev_ctx),
+    .ev_done(ev_done),
+    .flush(flush),
     .loop_timed(loop_timed),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .out       (out),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out(out),
     .proj_valid(trip_valid),
     .proj_ready(trip_ready),
     .cand_valid(project_out_valid),
     .cand_ready(project_out_ready),
-    .drop_valid(drop_valid)
+    .drop_valid(drop_valid),
+    // cycle classes
+    .state_idle(state == ST_IDLE),
+    .state_start(state == ST_START),
+    .state_prefix(state == ST_PREFIX),
+    .state_end(state == ST_END),
+    .loop_busy(loop_arm || loop_on || pend_valid || hold_valid || align_out_valid || coinc_out_valid),
+    .dispatch_held(coinc_out_valid && !coinc_out_ready),
+    .disp_take(disp_take),
+    .noroad(noroad),
+    .lane_enter(noroad ? '0 : lane_load),
+    .lane_close(lane_closing),
+    .lane_held(lane_held),
+    .merge_valid(merge_valid),
+    .merge_ready(merge_ready),
+    .way_valid(u_project.way_valid),
+    .way_ready(u_project.way_ready),
+    .way_drop(u_project.way_drop),
+    .output_busy(project_out_valid || cand_valid)
 );
 
 bind lst_expand_par tb_perf_expand_par #(
@@ -1255,6 +1726,21 @@ bind lst_project_way tb_perf_way #(
     .item_search(job_search),
     .search_ready(search_in_ready),
     .triplet_room(trip_q_in_ready)
+);
+
+bind lst_lane tb_perf_lane #(
+    .ENGINE(ENGINE)
+) u_perf (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .walk     (u_expand.u_hits.walk_go),
+    .road_sent(pse_out_valid && pse_out_ready),
+    .halt     (halt),
+    .read_wait(u_expand.u_hits.road_valid && !(&u_expand.u_hits.recs_ready)),
+    .req_valid(rd_req_valid),
+    .req_ready(rd_req_ready)
 );
 
 bind lst_store_reader tb_perf_reader #(
