@@ -21,8 +21,21 @@ module lst_reset_sync #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_release_sync :
-  assert property (@(posedge clk) $rose(rst_n_out) |-> $past(chain[STAGES-2]));
+  // Clock edges seen with the input released, counted up to STAGES
+  int unsigned released;
+
+  always_ff @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      released <= 0;
+    end else if (released < STAGES) begin
+      released <= released + 1;
+    end
+  end
+
+  // The output leaves reset exactly STAGES edges after the input and never
+  // early, so every flop behind it sees a full synchronizer chain
+  a_release_after_stages :
+  assert property (@(posedge clk) disable iff (!rst_n_in) rst_n_out == (released == STAGES));
 `endif
 
 endmodule
