@@ -310,11 +310,37 @@ module lst_ingest
   assert property (@(posedge clk) disable iff (!rst_n) hdr_grant |-> hdr_valid);
   a_hit_limit :
   assert property (@(posedge clk) disable iff (!rst_n) hit_total <= HIT_LIMIT);
-  a_fill_bin :
+  // Bin and id are checked before they are cut to their field widths,
+  // which hold every legal value at full size
+  a_fill_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_valid |-> (int'(fill.bin) < CFG.bin_count) && (int'(fill.id) < CFG.hit_count));
-  a_fill_in_event :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_d |-> event_open && !clear_d);
+    fill_d |-> (32'(scaled) < BIN_LIMIT) && (hit_total < HIT_LIMIT));
+
+  // The hits of an event go to its header's buffer with ids 0, 1, 2 and on,
+  // and only between the header's clear and the event's close
+  logic    fill_open;
+  logic    fill_buf;
+  hit_id_t fill_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_open <= 1'b0;
+      fill_buf  <= 1'b0;
+      fill_next <= '0;
+    end else begin
+      if (evt_valid) fill_open <= 1'b0;
+      if (clear_valid) begin
+        fill_open <= 1'b1;
+        fill_buf  <= clear_buf;
+        fill_next <= '0;
+      end
+      if (fill_valid) fill_next <= fill_next + 1'b1;
+    end
+  end
+
+  a_fill_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid |-> fill_open && !clear_valid && (fill.buf_sel == fill_buf) && (fill.id == fill_next));
   a_one_action :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {fill_valid, clear_valid, window_drop, frame_drop}
