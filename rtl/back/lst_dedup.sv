@@ -626,9 +626,6 @@ module lst_dedup
   a_version_latched :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_head |-> dup_version[em_sel] == mark[em_sel].ctx.version);
-  a_emitted_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ev_emitted |-> out_valid && out.kind == ITEM_END);
   a_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_state inside {EM_RANK, EM_OUT} |-> !settling[em_sel]);
@@ -673,6 +670,41 @@ module lst_dedup
   a_key_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     o2_valid && order_seen |-> o2_entry.key > order_last);
+
+  // OUTPUT FRAMING
+  // Each event leaves as START, its candidates and END, with no more
+  // candidates than reached the buffer and END carrying START's tag
+  logic out_open;
+  cnt_t out_cands;
+  tag_t out_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_open  <= 1'b0;
+      out_cands <= '0;
+      out_tag   <= '0;
+    end else if (out_valid) begin
+      unique case (out.kind)
+        ITEM_START: begin
+          out_open  <= 1'b1;
+          out_cands <= '0;
+          out_tag   <= out.mark.ctx.tag;
+        end
+        ITEM_END: out_open <= 1'b0;
+        default:  out_cands <= out_cands + 1'b1;
+      endcase
+    end
+  end
+
+  a_out_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> (out.kind == ITEM_START) != out_open);
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out.kind == ITEM_END |-> out_cands <= out.mark.cands && out.mark.ctx.tag == out_tag);
+  a_emitted_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_emitted == (out_valid && out.kind == ITEM_END));
 `endif
 
 endmodule
