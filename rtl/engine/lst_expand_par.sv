@@ -173,8 +173,60 @@ module lst_expand_par
       out_valid[w] && !out_ready[w] |=> out_valid[w] && $stable(
         out[w]
     ));
-    a_none_no_par :
-    assert property (@(posedge clk) disable iff (!rst_n) out_valid[w] && out[w].none |-> out[w].par == '0);
+
+    // Each item leaves with the parameters of a plain sum over its hits,
+    // taken at its entry, and a closing item with zero parameters
+    localparam int unsigned CHECK_DEPTH = 8;  // past the four stages
+
+    function automatic par_t plain_par(input coef_t [TERMS-1:0] c, input longint v0, input longint v1,
+                                       input longint v2);
+      longint total;
+      total = longint'(c[0]) * v0 + longint'(c[1]) * v1 + longint'(c[2]) * v2
+          + (longint'(1) << (COEF_FRAC - 1));
+      total = total >>> COEF_FRAC;
+      if (total > longint'(PAR_MAX)) return par_t'(PAR_MAX);
+      if (total < -longint'(PAR_MAX) - 1) return par_t'(-PAR_MAX - 1);
+      return par_t'(total);
+    endfunction
+
+    lst_par_t    expect_in;
+    lst_par_t    expect_mem [CHECK_DEPTH];
+    int unsigned expect_wr;
+    int unsigned expect_rd;
+
+    always_comb begin
+      expect_in = '0;
+      if (!in[w].none) begin
+        expect_in.curv = plain_par(coef[0], longint'(in[w].hit_s.phi), longint'(in[w].hit_x.phi),
+                                   longint'(in[w].hit_y.phi));
+        expect_in.phi0 = plain_par(coef[1], longint'(in[w].hit_s.phi), longint'(in[w].hit_x.phi),
+                                   longint'(in[w].hit_y.phi));
+        expect_in.z0 = plain_par(coef[2], longint'(in[w].hit_s.z), longint'(in[w].hit_x.z),
+                                 longint'(in[w].hit_y.z));
+        expect_in.tanl = plain_par(coef[3], longint'(in[w].hit_s.z), longint'(in[w].hit_x.z),
+                                   longint'(in[w].hit_y.z));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expect_wr <= 0;
+        expect_rd <= 0;
+      end else if (flush) begin
+        expect_wr <= 0;
+        expect_rd <= 0;
+      end else begin
+        if (in_valid[w] && in_ready[w]) begin
+          expect_mem[expect_wr%CHECK_DEPTH] <= expect_in;
+          expect_wr <= expect_wr + 1;
+        end
+        if (out_valid[w] && out_ready[w]) expect_rd <= expect_rd + 1;
+      end
+    end
+
+    a_par_plain :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      out_valid[w] |-> expect_rd != expect_wr && out[w].par == expect_mem[expect_rd%CHECK_DEPTH]);
 `endif
   end
 
