@@ -642,8 +642,23 @@ module lst_engine
   ));
   a_hold_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(pend_valid && hold_valid));
-  a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_done |=> !ev_done);
+
+  // One done per start, in the cycle after the END marker was taken
+  logic ev_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_busy <= 1'b0;
+    end else begin
+      ev_busy <= ev_start || (ev_busy && !ev_done);
+    end
+  end
+
+  a_done_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_done |-> ev_busy && $past(out_valid && out_ready && out.kind == ITEM_END));
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_start |-> !ev_busy || ev_done);
   a_settled_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     loop_started |-> settled_count <= seed_total);
@@ -715,23 +730,32 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     (!cand_complete || in_flight[SEED_W'(cand_head.cand.seed_idx)] == 0)
       && (!settle_leave || in_flight[SEED_W'(cand_head.done_idx)] == 0));
+  logic inside_any;  // an item of some seed hit is inside projection
+
+  always_comb begin
+    inside_any = 1'b0;
+    for (int s = 0; s < SEEDS; s++) inside_any = inside_any || (in_flight[s] != 0);
+  end
+
   a_inside_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     !(project_out_valid && project_out_ready) || in_flight[SEED_W'(project_out.seed_idx)] != 0);
 
-  // WAY HOLD
-  // Items of a way from the deal to its result, which is a candidate taken
-  // into the output stage of lst_project or a minimum-hit drop. The count
-  // takes in the seed-parameter stage, the seed FIFO and the way.
-  localparam int unsigned WAY_HOLD = 40;
+  // FEED HOLD
+  // The 40 items a way may hold from the deal to its result are split at
+  // the way's input. Up to FEED_HOLD wait in the seed-parameter stage and
+  // the seed FIFO, checked here, and the rest in the way, checked by
+  // lst_project_way on its own ports.
+  localparam int unsigned PAR_STAGES = 4;  // items lst_expand_par holds per way
+  localparam int unsigned FEED_HOLD = PAR_STAGES + CFG.seed_fifo_depth;
 
-  for (genvar w = 0; w < WAYS; w++) begin : g_way_hold
-    int unsigned held;  // dealt before this cycle and not yet left
+  for (genvar w = 0; w < WAYS; w++) begin : g_feed_hold
+    int unsigned held;  // dealt before this cycle and not yet in the way
     logic        dealt;
-    logic        left;
+    logic        entered;
 
-    assign dealt = merge_valid[w] && merge_ready[w];
-    assign left  = u_project.way_valid[w] && u_project.way_ready[w];
+    assign dealt   = merge_valid[w] && merge_ready[w];
+    assign entered = trip_valid[w] && trip_ready[w];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -739,14 +763,14 @@ module lst_engine
       end else if (flush) begin
         held <= 0;
       end else begin
-        held <= held + 32'(dealt) - 32'(left);
+        held <= held + 32'(dealt) - 32'(entered);
       end
     end
 
-    a_way_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) held + 32'(dealt) <= WAY_HOLD);
-    a_way_left_dealt :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) left |-> held != 0);
+    a_feed_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) held + 32'(dealt) <= FEED_HOLD);
+    a_feed_entered_dealt :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) entered |-> held != 0);
   end
 
   a_align_in_held :
@@ -763,7 +787,7 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     state == ST_END |-> !(pend_valid || hold_valid || align_out_valid || coinc_out_valid
       || (merge_valid != '0) || (par_valid != '0) || (trip_valid != '0) || cand_valid || loop_arm
-      || loop_on) && (lane_free == '1) && (u_seed_table.slot_named == '0));
+      || loop_on) && (lane_free == '1) && (lane_held == '0) && !settle_valid && !inside_any);
 `endif
 
 endmodule

@@ -309,6 +309,10 @@ module lst_seed_table
   // OPEN SEED HIT CHECKS
   // A seed index is open in one slot at most, and every item that leaves
   // projection finds its slot.
+  // An idle engine leaves no seed hit open
+  a_idle_unnamed :
+  assert property (@(posedge clk) disable iff (!rst_n) !ev_active |-> slot_named == '0);
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_named_busy :
     assert property (@(posedge clk) disable iff (!rst_n) slot_named[s] |-> slot_busy[s]);
