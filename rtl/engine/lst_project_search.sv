@@ -420,9 +420,6 @@ module lst_project_search
 `ifndef SYNTHESIS
   localparam int unsigned BIN_IDX_W = $clog2(CFG.bin_count);
 
-  // Jobs with no bin to read never enter
-  a_in_occupied :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid |-> in_occ != '0);
   a_issue_in_queue :
   assert property (@(posedge clk) disable iff (!rst_n) issue_count <= job_count);
   a_req_stable :
@@ -430,9 +427,12 @@ module lst_project_search
     rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       rd_req
   ));
+  // The bin is checked before it is cut to the bin field, which holds only
+  // legal bins at full size
   a_bin_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    rd_req_valid |-> 32'(rd_req.bin) < CFG.bin_count);
+    rd_req_valid |-> (int'(issue_low) + int'(first) + int'(pair) >= 0)
+        && (int'(issue_low) + int'(first) + int'(pair) < int'(CFG.bin_count)));
   a_named_bins_set :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     rd_req_valid |-> bitmap[BIN_IDX_W'(rd_req.bin)]

@@ -692,11 +692,48 @@ module lst_project_way
     a_result_of_head :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       result_pop[k] |-> result_valid[k] && result_seq[k] == trip_q_head.seq);
-    // A layer is held only once the triplet queue is full
+    // The search holds exactly one slot per queued triplet that reads the
+    // layer, so it is held only once the triplet queue is full
+    int unsigned searching;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        searching <= 0;
+      end else if (flush) begin
+        searching <= 0;
+      end else begin
+        searching <= searching + 32'(job_push && job_search[k]) - 32'(result_pop[k]);
+      end
+    end
+
     a_layer_room :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-      trip_q_in_ready |-> search_in_ready[k]);
+      search_in_ready[k] == (searching < TRIP_DEPTH));
   end
+
+  // WAY HOLD
+  // A way holds at most 40 items from the deal to its result, a candidate
+  // taken at out or a minimum-hit drop. The engine checks the four items of
+  // the seed-parameter stage and the seed FIFO ahead of the way, which
+  // leaves the rest to the way.
+  localparam int unsigned WAY_HOLD = 40 - 4 - CFG.seed_fifo_depth;
+
+  int unsigned way_held;  // taken before this cycle and not yet left
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_held <= 0;
+    end else if (flush) begin
+      way_held <= 0;
+    end else begin
+      way_held <= way_held + 32'(in_take) - 32'(out_valid && out_ready);
+    end
+  end
+
+  a_way_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) way_held + 32'(in_take) <= WAY_HOLD);
+  a_way_left_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) out_valid && out_ready |-> way_held != 0);
   a_in_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     in_valid && !in_ready |=> in_valid && $stable(
