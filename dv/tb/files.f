@@ -1,4 +1,5 @@
 -F ../../rtl/lst.f
+../check/lst_project_search_check.sv
 tb_top_pkg.sv
 tb_perf.sv
 tb_dedup_trace.sv

@@ -14,6 +14,7 @@
 ../../../rtl/engine/lst_expand.sv
 ../../../rtl/engine/lst_expand_par.sv
 ../../../rtl/engine/lst_project_search.sv
+../../check/lst_project_search_check.sv
 ../../../rtl/engine/lst_project_way.sv
 ../../../rtl/engine/lst_project.sv
 ../../../rtl/engine/lst_lane.sv

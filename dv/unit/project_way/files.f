@@ -4,6 +4,7 @@
 ../../../rtl/common/lst_ram_1r1w.sv
 ../../../rtl/macro/fakeregfile_128x64.sv
 ../../../rtl/engine/lst_project_search.sv
+../../check/lst_project_search_check.sv
 ../../../rtl/engine/lst_project_way.sv
 ../engine/tb_store_reader.sv
 tb_way_ref_pkg.sv
