@@ -730,11 +730,31 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     (!cand_complete || in_flight[SEED_W'(cand_head.cand.seed_idx)] == 0)
       && (!settle_leave || in_flight[SEED_W'(cand_head.done_idx)] == 0));
+  // Lanes hold a seed slot ahead of need, so an open seed hit is told by
+  // an item taken from a lane and no closing item or marker yet
+  bit   opened[SEEDS];
   logic inside_any;  // an item of some seed hit is inside projection
+  logic open_any;  // a seed hit has left a lane in part
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SEEDS; s++) opened[s] <= 1'b0;
+    end else if (flush || (state == ST_IDLE && ev_start)) begin
+      for (int s = 0; s < SEEDS; s++) opened[s] <= 1'b0;
+    end else begin
+      for (int i = 0; i < LANES; i++) begin
+        if (lane_take[i]) opened[SEED_W'(lane_out[i].seed_idx)] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     inside_any = 1'b0;
-    for (int s = 0; s < SEEDS; s++) inside_any = inside_any || (in_flight[s] != 0);
+    open_any   = 1'b0;
+    for (int s = 0; s < SEEDS; s++) begin
+      inside_any = inside_any || (in_flight[s] != 0);
+      open_any   = open_any || (opened[s] && !closing_seen[s]);
+    end
   end
 
   a_inside_range :
@@ -787,7 +807,7 @@ module lst_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     state == ST_END |-> !(pend_valid || hold_valid || align_out_valid || coinc_out_valid
       || (merge_valid != '0) || (par_valid != '0) || (trip_valid != '0) || cand_valid || loop_arm
-      || loop_on) && (lane_free == '1) && (lane_held == '0) && !settle_valid && !inside_any);
+      || loop_on) && (lane_free == '1) && !open_any && !settle_valid && !inside_any);
 `endif
 
 endmodule
