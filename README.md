@@ -584,10 +584,11 @@ are fixed and pass. In short:
   minimal build's stages, so the default build's fitter, R-z filter and
   duplicate removal have no gate-level run.
 - rtl/check-logic, rtl/hier-asserts, rtl/long-files.
-  Weaknesses found by reading the RTL at sign-off. Some logic is synthesized only for
-  assertions and the performance probe. The assertions of lst_lane and
-  lst_engine reach into submodules by name, the store's harnesses and bench
-  read its internal flops by name, and a few assertions cannot fail.
+  Weaknesses found by reading the RTL. The layer search keeps sequence
+  numbers and probes for assertions and the performance probe on its pins.
+  Two road-hold checks of lst_lane read lst_expand by name, the store's
+  harnesses and bench read its internal flops by name, and a few checks
+  cannot fail on some configurations.
   lst_project_way.sv and lst_engine.sv are past the split rule of about 600
   lines of logic when their assertions are counted, and the prediction
   formula and a few helpers are written twice.
