@@ -27,7 +27,8 @@ The specification of the ports, words, arithmetic and registers is
 fault found in the plan with its fix, the tests that cover it, their status
 and the known issues that bear on it. Among them, the loop-rate fix (R12)
 holds only in part, because the rate is still counted in front of the seed
-hits that a lane buffers (perf/loop-rate). Software sees the block through
+hits that a lane buffers (perf/loop-rate). `doc/performance.rst` breaks the
+slowest events of the spread samples into engine cycle classes. Software sees the block through
 `sw/lst_regs.h`, which is written by hand and checked by `make test` against
 the register tables of the specification.
 
