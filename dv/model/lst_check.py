@@ -367,7 +367,7 @@ def decode_track(words):
     return par, mask, ids
 
 
-def check(case_path, outdir, build, sink=None, reset_at=None, probes=False):
+def check(case_path, outdir, build, sink=None, reset_at=None, probes=False, slowed=False):
     case, stimulus, model = modelled(case_path, outdir, build)
     results = [r for r in model["results"] if not r.stalled]
     tally = Tally()
@@ -382,7 +382,7 @@ def check(case_path, outdir, build, sink=None, reset_at=None, probes=False):
     backpressure = int(tb["ready_pct"]) < 100 or int(tb["stall_at_first"]) > 0
 
     if reset_at is not None:
-        check_before_reset(results, outdir, reset_at, backpressure, tally)
+        check_before_reset(results, outdir, reset_at, backpressure, slowed, tally)
 
     path = os.path.join(outdir, "observed.txt")
     if not tally.check(os.path.exists(path), f"no {path}"):
@@ -514,7 +514,7 @@ def check(case_path, outdir, build, sink=None, reset_at=None, probes=False):
     return 0 if tally.failed == 0 else 1
 
 
-def check_before_reset(results, outdir, reset_at, backpressure, tally):
+def check_before_reset(results, outdir, reset_at, backpressure, slowed, tally):
     """Output that left before a mid-run reset, held to the model as a
     prefix of the run: every closed event in order and whole as its trailer
     gives it, every event passed over a drop the rows allowed, and without
@@ -559,9 +559,9 @@ def check_before_reset(results, outdir, reset_at, backpressure, tally):
     tally.check(index == len(observed),
                 f"before the reset, {len(observed) - index} events not in the model's order")
 
-    # Without backpressure an event is out a few cycles after its emission
-    # bound, so every event well before the reset must have been seen
-    if not backpressure:
+    # With a sink that holds no word back an event is out a few cycles after
+    # its emission bound, so every event well before the reset must be seen
+    if not backpressure and not slowed:
         due = [r for r in results if r.emit_hi + lst_core.SLACK + 3 * len(r.tracks) + 8
                < reset_at]
         tally.check(index + dropped >= len(due),

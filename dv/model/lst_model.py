@@ -660,6 +660,8 @@ def main(argv=None):
     parser.add_argument("--ready-pct", type=int, help="sink of the run, if not the case's")
     parser.add_argument("--stall-at-first", type=int)
     parser.add_argument("--reset-at", type=int, help="stream cycle of a mid-run reset")
+    parser.add_argument("--sink-slowed", action="store_true",
+                        help="the sink held words back by any of its patterns or holds")
     parser.add_argument("--probes", action="store_true",
                         help="the run left the records of the testbench's probes (arrivals.txt "
                              "and loops.txt)")
@@ -673,7 +675,8 @@ def main(argv=None):
                                             ("stall_at_first", args.stall_at_first))
             if value is not None}
     failed = case_report(args.case, args.outdir, build)
-    status = lst_check.check(args.case, args.outdir, build, sink, args.reset_at, args.probes)
+    status = lst_check.check(args.case, args.outdir, build, sink, args.reset_at, args.probes,
+                             args.sink_slowed)
     return 1 if failed else status
 
 

@@ -407,7 +407,9 @@ module tb_top #(
     wait (!block_ready);
     hold_released = 1'b1;
     wait (block_ready);
-    repeat (int'(cycles_after)) @(negedge clk);
+    // block_ready rises just after an edge, so the first negedge ends no
+    // cycle of the block out of reset
+    repeat (cycles_after > 0 ? int'(cycles_after) + 1 : 0) @(negedge clk);
     reset_hold = 1'b0;
     $display("INFO tready released %0d cycles after the reset", cycles_after);
   endtask
@@ -633,6 +635,7 @@ module tb_top #(
       if (arg_int("reset_at", -1) >= 0) begin
         command = {command, $sformatf(" --reset-at %0d", arg_int("reset_at", -1))};
       end
+      if (sink_slowed()) command = {command, " --sink-slowed"};
       $display("INFO %s", command);
       $fflush();
       status = $system(command);
@@ -662,6 +665,16 @@ module tb_top #(
       sb.note(sb.events_observed > 0, "no event was observed");
     end
   endtask
+
+  // Any sink pattern, hold or low-ready window that can hold a word back
+  function automatic bit sink_slowed();
+    return arg_int("ready_pct", 100) < 100 || arg_int("ready_pulse", 0) > 1 ||
+        arg_int("ready_drop", 0) > 1 || arg_int("stall_period", 0) > 0 ||
+        arg_int("stall_at_first", 0) > 0 || arg_int("hold_header", 0) > 0 ||
+        arg_int("hold_trailer", 0) > 0 || arg_int("hold_word", 0) > 0 ||
+        arg_int("ready_low_before_reset", 0) > 0 || arg_int("ready_low_after_reset", 0) > 0 ||
+        ready_low_cycles > 0;
+  endfunction
 
   // Every sink or source knob of the run must have acted on it
   task automatic check_knobs_acted();
