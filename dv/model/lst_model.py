@@ -158,10 +158,10 @@ def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None
             still = False
         else:
             raise Uncertain(f"STATUS read at cycle {cycle} meets the bind of a pending commit")
-        if still and swaps:
-            raise Uncertain(f"STATUS read at cycle {cycle} before the bind of a bank swap")
+        # Control and status: bit 3 keeps the old bank while the commit is pending
+        bank = regs.latest_bank ^ 1 if still and swaps else regs.latest_bank
         version = (regs.version - 1) & 0xFF if still else regs.version
-        return int(still) | 1 << 1 | regs.latest_bank << 3 | version << 8
+        return int(still) | 1 << 1 | bank << 3 | version << 8
 
     def protected_at(cycle):
         nonlocal protect
@@ -211,10 +211,9 @@ def run_ops(ops, build, events=None, results=None, exact=False, frame_drops=None
 
         data = op["data"] & 0xFFFFFFFF
         strobe = op.get("strb", 0xF)
-        commit = (addr == lst_regs.COMMIT and data & 1 and not regs.protected
-                  and strobe == 0xF)
         regs.step()
         err = regs.write(addr, data, strobe, cycle=cycle)
+        commit = addr == lst_regs.COMMIT and data & 1 and not err
         lines.append(f"{prefix}{'WE' if err else 'W'} {addr:04X} {data:08X}{options}")
         if addr == lst_regs.CTRL and data & 1 and not err and cycle is not None:
             clears.append(cycle)

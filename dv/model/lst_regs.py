@@ -309,9 +309,18 @@ class RegisterModel:
         """An access that sees the fit command busy or not, when the model
         cannot tell which. In the stream an access planned 8 cycles after
         the command finds it clear, which is the gap the stress runs keep."""
+        # Registers, refusal rules: FIT_STAGE, FIT_CMD and COMMIT writes are
+        # refused while busy. Busy is certain only in the cycle after the
+        # command and an access takes 2, so no later access is decided
+        # before busy has surely cleared.
         sees = (addr == FIT_CMD or (op == "R" and addr == STATUS)
-                or (op == "W" and FIT_STAGE <= addr < FIT_STAGE + 4 * FIT_RESIDUALS))
+                or (op == "W" and (addr == COMMIT
+                                   or FIT_STAGE <= addr < FIT_STAGE + 4 * FIT_RESIDUALS)))
         if not sees:
+            return False
+
+        # Refused anyway while the shadow is protected
+        if op == "W" and self.protected:
             return False
         if cycle is None or self.busy_cycle is None:
             return cycle is None and self.busy_accesses > 0

@@ -451,10 +451,10 @@ class CommitBinding(unittest.TestCase):
             else:
                 model, _ = self.versions_of(self.lost_event(), ops)
                 self.assertEqual(model["reg_lines"][-1], f"@{cycle} R 000C {shown}")
-        # whether bit 3 follows a bank swap before its bind is not given
+        # bit 3 keeps the old bank until a bank swap binds
         swap = dict(self.commit(250), data=3)
-        with self.assertRaises(lst_model.Uncertain):
-            self.versions_of(self.lost_event(), [swap, dict(status, cycle=400)])
+        model, _ = self.versions_of(self.lost_event(), [swap, dict(status, cycle=400)])
+        self.assertEqual(model["reg_lines"][-1], "@400 R 000C 0000010B")
 
     def test_idle_rule(self):
         # pending while 40 is in flight; once it has left, the shadow is free
@@ -613,6 +613,41 @@ class Registers(unittest.TestCase):
             lst_model.run_ops(ops[:1] + [{"op": "W", "addr": lst_regs.FIT_STAGE, "data": 0}],
                               lst_core.BUILD_DEFAULT)
 
+
+    def test_commit_while_busy(self):
+        command = {"op": "W", "addr": lst_regs.FIT_CMD, "data": 5 | 1 << 16}
+        scratch = {"op": "R", "addr": lst_regs.SCRATCH}
+        for data in (0x1, 0x3, 0x0):
+            commit = {"op": "W", "addr": lst_regs.COMMIT, "data": data}
+            # the commit may meet busy in either of the next two accesses
+            for before in ([], [scratch]):
+                with self.assertRaises(lst_model.Uncertain):
+                    lst_model.run_ops([command] + before + [commit], lst_core.BUILD_DEFAULT)
+            # in the stream, within 8 cycles of the command
+            for cycle in (102, 104, 107):
+                with self.assertRaises(lst_model.Uncertain):
+                    lst_model.run_ops([dict(command, cycle=100), dict(commit, cycle=cycle)],
+                                      lst_core.BUILD_DEFAULT, [], [])
+        # taken once busy has surely cleared
+        commit = {"op": "W", "addr": lst_regs.COMMIT, "data": 0x3}
+        lines, versions, _, _ = lst_model.run_ops([command, scratch, scratch, commit],
+                                                  lst_core.BUILD_DEFAULT)
+        self.assertEqual(lines[-1], "W 0010 00000003")
+        self.assertEqual(len(versions), 2)
+        lines, versions, _, _ = lst_model.run_ops(
+            [command, dict(commit, idle=4), {"op": "R", "addr": lst_regs.STATUS}],
+            lst_core.BUILD_DEFAULT)
+        self.assertEqual(lines[-1], "R 000C 00000108")
+        # refused whatever busy holds while the shadow is protected
+        regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
+        regs.write(lst_regs.FIT_CMD, 5 | 1 << 16)
+        regs.protected = True
+        self.assertFalse(regs.busy_unknown("W", lst_regs.COMMIT))
+        self.assertFalse(regs.busy_unknown("W", lst_regs.FIT_STAGE))
+        self.assertEqual(regs.write(lst_regs.COMMIT, 1), 1)
+        regs.protected = False
+        self.assertTrue(regs.busy_unknown("W", lst_regs.COMMIT))
+        self.assertFalse(regs.busy_unknown("W", lst_regs.SCRATCH))
 
     def test_fit_command_refused_while_protected(self):
         regs = lst_regs.RegisterModel(lst_core.BUILD_DEFAULT)
