@@ -244,6 +244,39 @@ def case_commit_protect(case, rng):
     return stimulus(tables, ops + timed, words)
 
 
+# COMMIT WHILE THE ROW COMMAND IS BUSY
+
+def case_commit_busy(case, rng):
+    """A COMMIT write right behind a row write command, with nothing in
+    flight, is refused and the second event keeps the old tables and
+    version. The same commit written after the command has finished applies
+    at once, so the third event runs under the new minimum hit count and
+    version with the other fit bank."""
+    tables = straight_tables()
+    ops = lst_gen.program_ops(tables, None)
+    words = []
+    for n, start in enumerate(case["starts"]):
+        words += track_event(n + 1, start)
+
+    min_hits = lst_regs.eng_addr(0, 0x008)
+    command_at = case["command_at"]
+    stage = lst_regs.FIT_STAGE + 4 * 5
+    busy = [write(min_hits, 4), write(stage, 0x2AAAA), read(lst_regs.STATUS),
+            write(lst_regs.FIT_CMD, 0x07 | 2 << 8 | 1 << 16), write(lst_regs.COMMIT, 0x3)]
+    timed = at_cycles(busy, command_at - 6)
+
+    # Nothing changed once the command is done
+    settled = command_at + case.get("settle", 12)
+    timed += at_cycles([read(lst_regs.STATUS), read(min_hits), read(lst_regs.FIT_CMD)],
+                       settled, 4)
+
+    # Taken after the command
+    free_at = case["free_at"]
+    timed += at_cycles([write(lst_regs.COMMIT, 0x3), read(lst_regs.STATUS),
+                        write(min_hits, 0), read(min_hits)], free_at, 4)
+    return stimulus(tables, ops + timed, words)
+
+
 # COUNTER SATURATION
 
 def case_loop_saturate(case, rng):
@@ -550,6 +583,7 @@ KINDS = {
     "register_unaligned": case_register_unaligned,
     "apb_protocol": case_apb_protocol,
     "commit_protect": case_commit_protect,
+    "commit_busy": case_commit_busy,
     "loop_saturate": case_loop_saturate,
     "reg_protect": case_reg_protect,
     "apb_refusals": case_apb_refusals,
