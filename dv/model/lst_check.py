@@ -922,8 +922,9 @@ def shown_facts(model, compared, dropped, counters, outdir):
                                    if any(not hits for hits in r.event.hits)),
         "all_roads": lambda: sum(1 for r in processed for st in r.engine_stats
                                  if st["max_roads"] == 128),
+        # eight hits in one bin, the least that a dense case builds
         "dense_bin": lambda: sum(1 for r in processed for hits in r.event.hits
-                                 if hits and max(np.bincount([h[2] for h in hits])) >= 16),
+                                 if hits and max(np.bincount([h[2] for h in hits])) >= 8),
         "lane_stall": loop_stalls,
         "refusals": refusals,
         "halts": lambda: sum(st["halts"] for r in processed for st in r.engine_stats),
