@@ -8,7 +8,10 @@ SBY       ?= sby
 VJOBS     ?= 2
 RUNJOBS   ?= 4
 SEED      ?= 1
-TIMEOUT   ?= 600
+# Wall-clock guard of one bench run; hangs are caught by the bench's own
+# cycle watchdog. The minimal build's 2,000-event samples with coverage and
+# the cycle-class probes ran past 600 s on 8 busy cores.
+TIMEOUT   ?= 1200
 
 # Each CI target records its verdict and its finishing time, counted from the
 # start of this make, for the summary target
