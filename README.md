@@ -123,15 +123,28 @@ and Icarus Verilog 13 for `make netlist-test`.
 
 ### Results against the requirements
 
-The simulation, coverage, proof and mutant figures come from the last timed
-`.ci/run`, made on a clean clone of commit 0fc5ac5 with `CI=true` and an
-empty HOME. Since that commit only documents and the layout tops of
-lst_project_way and lst_project in `syn/`, which no CI target reads, have
-changed. Every target
-passed: lint, elab, test (235 runs passed, none failed or listed as known),
-coverage, formal (36 tasks) and mutants. make took 2,787 s on 8 cores. The
-minimal build's full-size synthesis, whose Yosys run peaked at 6.8 GB,
-shared the machine for its first 33 minutes.
+The coverage, proof and mutant figures below come from the last complete
+timed `.ci/run`, made on a clean clone of commit 0fc5ac5 with `CI=true` and
+an empty HOME. Every target passed there: lint, elab, test (235 runs passed,
+none failed or listed as known), coverage, formal (36 tasks) and mutants.
+make took 2,787 s on 8 cores. The minimal build's full-size synthesis, whose
+Yosys run peaked at 6.8 GB, shared the machine for its first 33 minutes.
+
+Since then the RTL changed in lst_csr (a COMMIT write is refused while
+FIT_CMD is busy), lst_deal (ways open on the deal's own backlog count),
+lst_store (split into three units) and in assertions, and the top-level
+checks, the model and the performance probe were extended. On that tree
+`make test` (without coverage, `-j4`) ran 235 runs: 224 passed and 11
+failed, two of them listed (commit_protect on both builds) and nine on the
+new checks themselves. The checks and one case were corrected, and the nine runs
+and the new commit_busy case were run again: every run passed except
+commit_protect and commit_busy on both builds, which are listed
+(spec/fit-busy). A `.ci/run` on a clean clone of that tree reached the
+mutant rows, the real-lane proofs and most tests with no failure except the
+minimal build's two 2,000-event samples, which ran past the runner's 600 s
+wall-clock limit with coverage on 8 busy cores; that limit is now 1,200 s
+(`TIMEOUT`), and the run was stopped and started again. Its result is not
+given here.
 
 The sample runs are sample_2000 (2,000 events at 48 hits per layer and 20
 tracks, each link delivering an event within about 130 cycles of its header)
