@@ -27,9 +27,10 @@ on any port is taken at the next one.
 
 While the block is in reset, ``s_hit_tready`` and ``pready`` are low and no
 transfer is accepted, ``m_trk_tvalid`` is low, and every register, counter,
-table and buffer returns to its reset value. Both buffers are free, no
-commit is pending and no row command is busy. There is no other clock
-domain and no partial reset.
+table and buffer returns to its reset value, except the fit coefficient
+banks (see Fit coefficient rows). Both buffers are free, no commit is
+pending and no row command is busy. There is no other clock domain and no
+partial reset.
 
 * A hit word offered while ``s_hit_tready`` is low is not taken and not
   counted. The first word taken on a link is the one offered in the first
@@ -266,6 +267,8 @@ both the malformed and the cut flag, prefixes of 0, and the per-layer
 malformed bits of the layers that closed it before the cut, and it counts in
 ``TOT_MALFORMED`` and ``TOT_CUT``. Once it has started it can no longer be
 cut, because it left its buffer at its start.
+The hit counts and truncated bits of an event cut before it was filled come
+from the layers that closed it before the cut, as its malformed bits do.
 
 An event is cut when a header of a newer tag takes its buffer:
 
@@ -315,9 +318,11 @@ from the one in which the first seed hit is taken by a lane or dropped for
 having no road to the one in which the last seed hit is, both included. The
 first seed hit never waits, so this is the time from the first seed-list
 read less the loop's fixed latency of 5 cycles. Encoder halts and stalls for
-a free lane lengthen it. The loop rate is the number of seed hits divided by
-the loop time. The loop time saturates at 65,535 cycles, and for an event
-cut during its loop it stops when the cut reaches the engine.
+a free lane lengthen it. Halts lengthen it only through stalls for a free
+lane, whose length depends on the lanes' timing. The loop rate is the number
+of seed hits divided by the loop time. The loop time saturates at 65,535
+cycles, and for an event cut during its loop it stops when the cut reaches
+the engine.
 
 Alignment
 ~~~~~~~~~
@@ -1037,7 +1042,9 @@ before it commits.
 A commit written in the same cycle as an event's first header binds to a
 later event. A header word accepted on any link in the cycle of the commit
 write keeps the commit pending even when the header is rejected, and the
-commit then applies in the next cycle in which nothing is in flight.
+commit then applies in the next cycle in which nothing is in flight. A
+header binds a pending commit, or ends the protection, at the clock edge
+that ends the cycle after the one in which its link delivered it.
 
 The fit coefficients are in two banks. Software writes rows of the inactive
 bank through the staging registers and ``FIT_CMD``. A commit with the
@@ -1172,6 +1179,12 @@ The staging words are no shadow, and no commit uses them. They are written
 only by APB and by a row read, and a write to them follows the refusal rules
 under Registers.
 
+Reset does not clear the coefficient banks. A row keeps what was written
+before the reset, unless the reset ended its row write, and a row never
+written holds unknown values. After a reset, software writes the rows it
+uses into the inactive bank and commits with the fit-bank bit before the
+first event.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 7 7 46
@@ -1228,7 +1241,8 @@ counts as a truncation.
      - EV_HITS(l)
      - RO
      - 0
-     - bits 31:0 hits kept on layer l+1
+     - bits 31:0 hits kept on layer l+1 up to its close of the event, a
+       malformed close included
    * - 0x0118
      - EV_SEEDS_A
      - RO
@@ -1243,12 +1257,14 @@ counts as a truncation.
      - EV_HALTS_A
      - RO
      - 0
-     - bits 31:0 encoder halt cycles, summed over the lanes
+     - bits 31:0 halts, one for each road after the first of a seed hit,
+       summed over the lanes
    * - 0x0124
      - EV_HALTS_B
      - RO
      - 0
-     - bits 31:0 encoder halt cycles, summed over the lanes
+     - bits 31:0 halts, one for each road after the first of a seed hit,
+       summed over the lanes
    * - 0x0128
      - EV_NOROAD_A
      - RO
