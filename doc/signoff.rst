@@ -481,15 +481,19 @@ queue the read responses and the seeds in flops (``lst_fifo``), as the
 store readers and the engine's seed queue hold them in the design. The
 unit layouts now refer their port delays to the clock pin of one of their
 own flops, place ``clk`` at the middle of the bottom edge and build the
-tree across the macros (Clock tree and port delays, below).
+tree across the macros (Clock tree and port delays, below). Of the runs in
+the table, only those marked as on the unit's own tree were made so, and the
+others timed their port delays from the ideal clock edge.
 
 Clock tree and port delays
 --------------------------
 
 A unit layout has one clock, ``clk``, which TritonCTS buffers from the clock
 pin to every flop and macro clock pin. In the chip a unit's neighbours are
-leaves of the same tree, so the figure that matters at a unit boundary is
-the skew between the unit's own sinks, not their insertion delay.
+leaves of the same tree. Where a neighbour's launching flop is clocked at the
+same time as the flop to which the unit refers its port delays (see
+Setting), the figure that matters at a unit boundary is the skew between the
+unit's own sinks, not their insertion delay.
 
 We studied the tree on ``lst_project`` (three layer searches and four
 register files as macros, 5,533 flops, a 234 um square die). The searches
@@ -582,7 +586,11 @@ Every unit layout now takes the following from ``syn/config.mk``:
   ``lst_top`` and its minimal and netlist builds keep the ideal edge.
 
 With the reference, an input path misses hold only by the skew between the
-reference flop and the capturing sink, which hold repair can cover.
+reference flop and the capturing sink, which hold repair can cover, as long
+as the neighbour's launching flop is clocked at the same time as the
+reference flop. The unit layouts refer their port delays to one of their own
+flops and have no clock uncertainty, so their hold slacks include no margin
+for jitter or for skew between units.
 
 Result on lst_project
 ~~~~~~~~~~~~~~~~~~~~~

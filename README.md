@@ -156,6 +156,12 @@ line each, with the figures in `doc/signoff.rst`:
   own clock tree, it passes clock tree synthesis (hold +0.4 ps, setup
   +675.5 ps) but has not been routed.
 
+No unit layout has a clock uncertainty, so no hold slack above includes a
+margin for jitter. The lst_project_search and lst_project runs on their own
+clock tree refer the port delays to one of the unit's own flops, so their
+hold slacks include no margin for skew between units either. The other runs
+time the port delays from the ideal clock edge.
+
 ## Known issues
 
 `dv/known_issues.txt` holds one line per issue with its reason. A run named
