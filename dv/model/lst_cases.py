@@ -1838,7 +1838,7 @@ def facts_bound(case, model, build, trailers):
                 refused = not any(cycle == at and other == link - 1
                                   for cycle, other, _ in accepts)
                 passes = bool(last) and 1 <= (tag - last[-1]) % 256 <= 4
-                older = not owner or 1 <= (tag - owner[-1].tag) % 256 <= 127
+                older = not owner or lst_core.newer(tag, owner[-1].tag)
                 later = [e.first_header for e in events if e.tag == tag and e.first_header > at]
                 facts.append((refused and passes and older and bool(later),
                               f"header of {tag} on layer {link} in cycle {at}: "

@@ -49,6 +49,15 @@ SLACK = 16
 # rejected, and the last place is kept for a header that cuts the oldest.
 WAITING_MAX = 4
 
+# A tag 1 to OLD behind a buffer's owning tag is refused by that buffer
+OLD = 16
+
+
+def newer(tag, owner):
+    """True when `tag` is ahead of the owning tag or far behind it, that is
+    neither the owner's own tag nor old against it."""
+    return tag != owner and not 1 <= (owner - tag) % 256 <= OLD
+
 
 def sat(value, width):
     low = -(1 << (width - 1))
@@ -96,6 +105,11 @@ class Event:
         self.fill_cycle = None
         self.header_layers = set()
         self.all_headers_cycle = None     # cycle in which the sixth layer took its header
+        self.opened_first = False         # opened by its layer's first accepted header
+
+    @property
+    def unconfirmed(self):
+        return self.opened_first and len(self.header_layers) == 1
 
     @property
     def malformed(self):
@@ -114,24 +128,29 @@ class Event:
             self.fill_cycle = cycle
 
 
-def ingest(words, versions, version_at, bins):
+def ingest(words, versions, version_at, bins, in_use=None):
     """Runs the framing, tag and binning rules over the time-ordered words.
 
     words: (cycle, layer, word, label) sorted by cycle, then layer.
     version_at(cycle): index of the version an event gets when its first
     header is accepted in that cycle.
+    in_use(event, cycle): whether a filled owning event still uses its
+    buffer at the start of the cycle, which the event timing decides; each
+    question and its answer are kept in stats["use_checks"]. Without it
+    every such event is taken as having left.
     """
     layer_open = [None] * LAYERS
     layer_last = [None] * LAYERS
     layer_event = [None] * LAYERS       # owner of its buffer after the last accepted header
     layer_taken = [None] * LAYERS       # cycle of the last accepted header
     layer_rejected = [None] * LAYERS
+    layer_heard = [False] * LAYERS      # a header received since reset
     buffers = [None, None]
     events = []
     stats = {"frame_drops": 0, "window_drops": 0, "uncertain_counters": False,
              "frame_drop_cycles": [], "window_drop_cycles": [],
              "openings": [], "header_cycles": set(), "accepts": [],
-             "version_rejects": 0}
+             "version_rejects": 0, "use_checks": []}
     current = None
     start_owners = [None, None]
     unready = 0         # first event in order that is neither filled nor cut
@@ -149,13 +168,16 @@ def ingest(words, versions, version_at, bins):
             if event is not None:
                 event.close(layer, "malformed", cycle)
                 layer_open[layer] = None
+            # Until the layer accepts a header, only its first header and a
+            # resynchronization pass
             last = layer_last[layer]
-            passes = (last is None or 1 <= (tag - last) % 256 <= 4
+            passes = (not layer_heard[layer]
+                      or last is not None and 1 <= (tag - last) % 256 <= 4
                       or (layer_rejected[layer] is not None
                           and tag == (layer_rejected[layer] + 1) % 256))
+            layer_heard[layer] = True
             owner = buffers[tag % 2]
-            free = (owner is None or owner.tag == tag
-                    or 1 <= (tag - owner.tag) % 256 <= 127)
+            free = passes and takes_buffer(tag, layer, owner, cycle, in_use, stats)
             opens = owner is None or owner.tag != tag
 
             # Every event from the first one neither filled nor cut before
@@ -184,6 +206,7 @@ def ingest(words, versions, version_at, bins):
                 free = False
                 stats["version_rejects"] += 1
             if passes and free:
+                first = layer_last[layer] is None
                 layer_last[layer] = tag
                 layer_rejected[layer] = None
                 if opens:
@@ -192,6 +215,7 @@ def ingest(words, versions, version_at, bins):
                         owner.cut_cycle = cycle
                     cut = owner
                     owner = Event(tag, cycle, version_at(cycle))
+                    owner.opened_first = first
                     # A layer that joined the cut event earlier in this cycle
                     # holds the tables of the buffer's owner at its end
                     for other in range(layer):
@@ -257,6 +281,31 @@ def ingest(words, versions, version_at, bins):
         event.hits[layer].append((phi, z, bin_, label))
 
     return events, stats
+
+
+def takes_buffer(tag, layer, owner, cycle, in_use, stats):
+    """Buffer rule for a header that passed the tag check: True when it
+    takes or joins the buffer, before the queue and version rules."""
+    if owner is None or owner.tag == tag:
+        return True
+    # An owner that only its opener's first header joined may be a
+    # corrupted tag, so any other layer with another tag takes it
+    if owner.unconfirmed and layer not in owner.header_layers:
+        return True
+    distance = (tag - owner.tag) % 256
+    if distance <= 127:
+        return True
+    if distance >= 256 - OLD:
+        return False
+
+    # Far behind: refused only by a filled event that the layer joined and
+    # that still uses its buffer, so that a resynchronizing link cannot cut it
+    filled = owner.fill_cycle is not None and owner.fill_cycle < cycle
+    if layer not in owner.header_layers or not filled:
+        return True
+    used = bool(in_use(owner, cycle)) if in_use is not None else False
+    stats["use_checks"].append((cycle, owner, used))
+    return not used
 
 
 def ready_before(event, cycle):

@@ -48,14 +48,14 @@ def in_flight_bounds(index, results):
 
 
 def tag_ahead(opening):
-    """True when every event opened in the cycle is ahead of both buffer
+    """True when every event opened in the cycle is newer than both buffer
     owners at the start of the cycle, False when one is not, and None when
     that depends on an owner that every layer has taken and that may
     therefore have been freed."""
     verdict = True
     for event in opening["events"]:
         for owner in opening["owners"]:
-            if owner is None or 1 <= (event.tag - owner.tag) % 256 <= 127:
+            if owner is None or lst_core.newer(event.tag, owner.tag):
                 continue
             taken = owner.all_headers_cycle
             if taken is not None and taken < opening["cycle"]:
@@ -85,7 +85,7 @@ def commit_binding(cycle, events, results, stream):
     is the index of the event it binds to, if any, and protect = (lo, hi)
     bounds the end of the shadow protection: protected before lo, free after
     hi. A pending commit binds in the first cycle after the write in which
-    headers open events that are all ahead of both buffer owners, or applies
+    headers open events that are all newer than both buffer owners, or applies
     in the first cycle in which nothing is in flight, whichever comes first.
     A header word of the write's own cycle, even a rejected one, keeps it
     pending for that cycle. A bound commit protects the shadow until the
@@ -343,17 +343,15 @@ def run_model(stimulus, build):
     # such a rejection the passes are repeated until the commits bind as in
     # the pass before.
     lines, versions, bind_cycles, clears = run_ops(pre, build)
-    events, ingest_stats = lst_core.ingest(words, versions, version_lookup(bind_cycles),
-                                           build["bins"])
-    results = lst_core.process_events(events, versions, build, proc_bound)
+    events, ingest_stats, results = framed(words, versions, version_lookup(bind_cycles),
+                                           build, proc_bound)
     for _ in range(PASSES_MAX if mid else 0):
         drops = None if ingest_stats["uncertain_counters"] else ingest_stats["frame_drop_cycles"]
         lines, versions, binds, clears = run_ops(
             pre + mid, build, events, results, stimulus.get("commit_exact", False), drops,
             ingest_stats)
-        events, ingest_stats = lst_core.ingest(words, versions, version_lookup(binds),
-                                               build["bins"])
-        results = lst_core.process_events(events, versions, build, proc_bound)
+        events, ingest_stats, results = framed(words, versions, version_lookup(binds),
+                                               build, proc_bound)
         if binds == bind_cycles or not ingest_stats["version_rejects"]:
             break
         bind_cycles = binds
@@ -372,6 +370,48 @@ def run_model(stimulus, build):
                                     int(tb.get("stall_first_type", 1)) == 7)
     return {"reg_lines": lines, "versions": versions, "events": events,
             "results": results, "ingest": ingest_stats, "clears": clears}
+
+
+def framed(words, versions, version_at, build, proc_bound):
+    """Ingest and the event timing. A header far behind a filled owner that
+    its layer joined is refused while that owner still uses its buffer,
+    which the timing of the pass decides, so ingest is repeated with the
+    timing of the pass before until every such header is judged as the
+    timing of its own pass gives."""
+    in_use = None
+    for _ in range(PASSES_MAX):
+        events, stats = lst_core.ingest(words, versions, version_at, build["bins"], in_use)
+        results = lst_core.process_events(events, versions, build, proc_bound)
+        in_use = buffer_use(events, results)
+        if all(in_use(event, cycle) == used for cycle, event, used in stats["use_checks"]):
+            return events, stats, results
+    raise Uncertain(f"far headers are judged differently after each of {PASSES_MAX} passes")
+
+
+def buffer_use(events, results):
+    """Whether an event still uses its buffer at the start of a cycle, from
+    the timing bounds of one pass. It does up to the cycle after its fill
+    and until it starts when it never does, and it has surely left once its
+    engines (or its start, if it is not processed) are past their bound.
+    Events of another pass are matched by tag and first header, and one
+    that this pass does not have is taken as having left."""
+    timing = {}
+    for n, event in enumerate(events):
+        timing[(event.tag, event.first_header)] = results[n] if n < len(results) else None
+
+    def in_use(event, cycle):
+        key = (event.tag, event.first_header)
+        if key not in timing:
+            return False
+        result = timing[key]
+        if result is None or result.stalled or cycle <= result.ready + 1:
+            return True
+        end = result.finish_hi if result.processed else result.start_hi
+        if cycle > end + lst_core.SLACK:
+            return False
+        raise Uncertain(f"header at cycle {cycle} far behind event {event.tag}, which may "
+                        f"still use its buffer")
+    return in_use
 
 
 def expected_lines(results):

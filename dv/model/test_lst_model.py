@@ -206,6 +206,160 @@ class Ingest(unittest.TestCase):
         self.assertEqual([e.tag for e in events], [10, 12, 201])
         self.assertEqual(stats["frame_drops"], 2 * 6 * 2)
 
+    def test_tag_check_before_the_first_accept(self):
+        # layer 6's first header 10 passes the tag check and is refused by
+        # its buffer, owned by 12. Until the layer accepts a header, only one
+        # more than its latest refused header passes: 116 and 11 fail, 12
+        # joins and 13 follows it
+        words = [(0, 0, header_word(12), None), (0, 1, header_word(12), None),
+                 (1, 5, header_word(10), None), (2, 5, header_word(116), None),
+                 (3, 5, header_word(11), None), (4, 5, header_word(12), None),
+                 (5, 5, header_word(13), None)]
+        events, stats = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [12, 13])
+        self.assertEqual(events[0].header_layers, {0, 1, 5})
+        self.assertEqual(events[1].header_layers, {5})
+        self.assertEqual(stats["frame_drops"], 3)
+        # the first header of a layer passes whatever the others did
+        words = [(0, 0, header_word(12), None), (1, 5, header_word(99), None)]
+        events, stats = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [12, 99])
+
+    def buffer_words(self, tag, owner=200):
+        # layers 1 and 3 open and join the owner, layer 2 sends its first header
+        return [(0, 0, header_word(owner), None), (0, 2, header_word(owner), None),
+                (5, 1, header_word(tag), None)]
+
+    def test_buffer_rule_against_the_owner(self):
+        # a header up to OLD behind the owning tag is refused, and one ahead
+        # or far behind takes the buffer
+        owner = 200
+        for behind, takes in ((2, False), (lst_core.OLD, False), (lst_core.OLD + 2, True),
+                              (118, True), (128, True), (130, True), (254, True)):
+            tag = (owner - behind) % 256
+            events, stats = self.run_words(self.buffer_words(tag, owner))
+            self.assertEqual([e.tag for e in events], [owner, tag] if takes else [owner],
+                             behind)
+            self.assertEqual(events[0].cut_cycle, 5 if takes else None, behind)
+            self.assertEqual(stats["use_checks"], [])
+        for behind in range(256):
+            self.assertEqual(lst_core.newer((owner - behind) % 256, owner),
+                             not 0 <= behind <= lst_core.OLD, behind)
+        self.assertFalse(lst_core.newer(250, 10))
+        self.assertTrue(lst_core.newer(249, 10))
+
+    def test_far_header_of_a_layer_in_the_owner(self):
+        # layer 3 joined 49, which every layer filled. Its 30 fails the tag
+        # check and 31 resynchronizes 18 behind 49: refused while 49 uses
+        # its buffer, so only 50 is lost, and taken once 49 has left, so 50
+        # and 51 are lost and 31 opens an extra event
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(49, layer, [(5, 0)], 0)
+            for tag, start in ((50, 100), (51, 200), (52, 300), (53, 400)):
+                if layer != 2 or tag != 50:
+                    words += lst_cases.link_words(tag, layer, [(5, 0)], start)
+        words += lst_cases.link_words(30, 2, [(5, 0)], 100)
+        words += lst_cases.link_words(31, 2, [(5, 0)], 103)
+        words = sorted(words, key=lambda w: (w[0], w[1]))
+        tables = lst_cases.straight_tables()
+        asked = []
+
+        def in_use(used):
+            def answer(event, cycle):
+                asked.append((event.tag, cycle))
+                return used
+            return answer
+
+        events, stats = lst_core.ingest(words, [(1, tables)], lambda cycle: 0, 512,
+                                        in_use(True))
+        self.assertEqual(asked, [(49, 103)])
+        self.assertEqual([e.tag for e in events], [49, 50, 51, 52, 53])
+        self.assertEqual([e.fill_cycle is not None for e in events],
+                         [True, False, True, True, True])
+        self.assertEqual(events[1].cut_cycle, 300)
+        self.assertEqual(stats["use_checks"], [(103, events[0], True)])
+        events, stats = lst_core.ingest(words, [(1, tables)], lambda cycle: 0, 512,
+                                        in_use(False))
+        self.assertEqual([e.tag for e in events], [49, 50, 31, 51, 52, 53])
+        self.assertEqual([e.fill_cycle is not None for e in events],
+                         [True, False, False, False, True, True])
+        self.assertEqual([e.cut_cycle for e in events[1:4]], [300, 200, 400])
+        # an owner not yet filled is taken without asking
+        asked.clear()
+        late = [w for w in words if w[:2] != (2, 5)]
+        late = sorted([(w[0] + 10 if w[1] == 5 and 100 <= w[0] < 200 else w[0],) + w[1:]
+                       for w in late], key=lambda w: (w[0], w[1]))
+        events, _ = lst_core.ingest(late, [(1, tables)], lambda cycle: 0, 512, in_use(True))
+        self.assertEqual(asked, [])
+        self.assertEqual([e.tag for e in events][:3], [49, 50, 31])
+
+    def test_unconfirmed_owner(self):
+        # a corrupted first tag 108 on layer 2 between the 100 of layer 1 and
+        # that of layers 3 to 6: each takes the buffer from the one before,
+        # because only its opener joined it
+        words = [(0, layer, header_word(108 if layer == 1 else 100), None)
+                 for layer in range(6)]
+        for n, tag in enumerate(range(101, 105)):
+            words += [(100 * (n + 1), layer, header_word(tag), None) for layer in range(6)]
+        words += [(100 * n + 2, layer, trailer_word(tag), None)
+                  for n, tag in enumerate(range(100, 105)) for layer in range(6)]
+        words[len(words) - 30 + 1] = (2, 1, trailer_word(108), None)
+        events, stats = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [100, 108, 100, 101, 102, 103, 104])
+        self.assertEqual([e.cut_cycle for e in events[:4]], [0, 0, 200, 300])
+        self.assertEqual(events[2].header_layers, {2, 3, 4, 5})
+        self.assertEqual(events[3].header_layers, {0, 2, 3, 4, 5})
+        self.assertEqual([e.fill_cycle is not None for e in events],
+                         [False, False, False, False, True, True, True])
+        # the corrupted tag on layer 1: layer 2 takes the buffer back
+        words = [(0, layer, header_word(108 if layer == 0 else 100), None)
+                 for layer in range(6)]
+        events, _ = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [108, 100])
+        self.assertEqual(events[0].cut_cycle, 0)
+        self.assertEqual(events[1].header_layers, {1, 2, 3, 4, 5})
+        # an owner opened by a first header and joined by another layer is
+        # confirmed, and a header 2 behind it is refused
+        words = [(0, 0, header_word(100), None), (0, 1, header_word(100), None),
+                 (0, 2, header_word(98), None)]
+        events, _ = self.run_words(words)
+        self.assertEqual([e.tag for e in events], [100])
+
+    def test_corrupted_first_tag(self):
+        # 219 for 100 on layer 2 at reset: 101 takes its buffer and cuts it,
+        # layer 2 resynchronizes on 102, and every event from 102 fills
+        words = []
+        for layer in range(6):
+            words += lst_cases.link_words(219 if layer == 1 else 100, layer, [(5, 0)], 0)
+            for n, tag in enumerate(range(101, 106)):
+                words += lst_cases.link_words(tag, layer, [(5, 0)], 300 * (n + 1))
+        events, stats = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [100, 219, 101, 102, 103, 104, 105])
+        self.assertEqual([e.cut_cycle for e in events[:3]], [600, 300, 900])
+        self.assertEqual([e.fill_cycle is not None for e in events],
+                         [False, False, False, True, True, True, True])
+        self.assertEqual(stats["frame_drops"], 3)
+
+    def test_owners_left_before_a_long_outage(self):
+        # after 130 tags without a word the first tag fails the tag check
+        # and the next takes the buffer of a long-gone owner at once
+        words = []
+        for n, tag in enumerate((40, 41, 176, 177, 178)):
+            for layer in range(6):
+                words += lst_cases.link_words(tag, layer, [(5, 0)], 216 * n)
+        events, stats = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [40, 41, 177, 178])
+        self.assertTrue(all(e.fill_cycle is not None for e in events))
+        self.assertEqual(stats["frame_drops"], 6 * 3)
+        # within OLD of the owners the returning tags stay refused
+        words = []
+        for n, tag in enumerate((40, 41, 30, 31, 32)):
+            for layer in range(6):
+                words += lst_cases.link_words(tag, layer, [(5, 0)], 216 * n)
+        events, _ = self.run_words(sorted(words, key=lambda w: (w[0], w[1])))
+        self.assertEqual([e.tag for e in events], [40, 41])
+
     def test_truncation_and_window(self):
         hits = [(5, 0)] * 129 + [(600, 0)]
         words = lst_cases.layer_event(3, [hits, [], [], [], [], []], 0)
@@ -587,6 +741,14 @@ class CommitBinding(unittest.TestCase):
         self.assertIsNone(lst_model.tag_ahead(opening))
         opened.tag = 41
         self.assertTrue(lst_model.tag_ahead(opening))
+        # a tag more than OLD behind an owner is newer than it
+        opened.tag = (40 - lst_core.OLD - 1) % 256
+        self.assertTrue(lst_model.tag_ahead(opening))
+        opened.tag = 40 + 129
+        self.assertTrue(lst_model.tag_ahead(opening))
+        owner.all_headers_cycle = None
+        opened.tag = 40 - lst_core.OLD
+        self.assertFalse(lst_model.tag_ahead(opening))
 
     def test_window_after_an_unprocessed_event(self):
         # 40 is malformed on layer 2 and leaves duplicate removal at least
