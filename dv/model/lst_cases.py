@@ -1363,8 +1363,9 @@ def case_commit_idle(case, rng):
 def case_header_race(case, rng):
     """Headers of different tags for the same buffer on several layers in
     one cycle, which the block takes in layer order. Each step lists the
-    layers and tags of one cycle; every layer not listed sends the first
-    tag of the step a few cycles later, so the winning event fills."""
+    layers and tags of one cycle, and the layers that send a tag 50 cycles
+    later. A step with a pause starts that many cycles later than the
+    spacing alone gives, with every link silent in between."""
     tables = straight_tables()
     basic = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []]
     words = []
@@ -1378,6 +1379,7 @@ def case_header_race(case, rng):
             send(layer, tag, t)
         t += case.get("spacing", 400)
     for step in case["steps"]:
+        t += step.get("pause", 0)
         listed = {int(layer) - 1: tag for layer, tag in step["headers"].items()}
         for layer, tag in listed.items():
             send(layer, tag, t)
@@ -1849,7 +1851,37 @@ def facts_bound(case, model, build, trailers):
     return facts
 
 
+def facts_outcome(case, model, build, trailers):
+    """Of the events from tag first to last, the model puts out exactly
+    those listed whole and cut and no other, at least `least` of them, and
+    in a run at least that many leave with a trailer."""
+    outcome = case.get("outcome")
+    if not outcome:
+        return []
+    first, last, least = outcome["first"], outcome["last"], outcome["least"]
+    tags = [(first + n) % 256 for n in range((last - first) % 256 + 1)]
+    results = [r for r in model["results"] if not r.stalled and r.event.tag in tags]
+    whole = sorted(r.event.tag for r in results if not r.cut)
+    cut = sorted(r.event.tag for r in results if r.cut)
+    facts = [(whole == sorted(outcome["whole"]) and cut == sorted(outcome["cut"])
+              and len(results) >= least,
+              f"events {first} to {last}: the model puts out {len(results)}, whole "
+              f"{tag_list(whole)} and cut {tag_list(cut)}, against at least {least}")]
+    if trailers is not None:
+        seen = [tag for tag in tags if tag in trailers]
+        shown = [tag for tag in seen if trailers[tag]["cut"]]
+        facts.append((len(seen) >= least,
+                      f"events {first} to {last}: {len(seen)} observed with a trailer, "
+                      f"cut {tag_list(shown)}, against at least {least}"))
+    return facts
+
+
+def tag_list(tags):
+    return ", ".join(str(tag) for tag in tags) if tags else "none"
+
+
 FACTS = {
+    "header_race": facts_outcome,
     "bound": facts_bound,
     "commit_shift": facts_commit_shift,
     "seed_duplicates": facts_seed_duplicates,
