@@ -44,6 +44,11 @@ endif
 
 export SDC_FILE = $(LST_SYN)/lst.sdc
 
+# The flow takes a period for ABC from the text of the SDC, where it would
+# find the expression and not a number. Its ABC scripts set no delay
+# target, so none is passed.
+export ABC_CLOCK_PERIOD_IN_PS =
+
 # MACROS
 LST_MACROS = fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(LST_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)

@@ -1,5 +1,6 @@
 # CLOCK
-set clk_period 2780
+# 360 MHz, a period of 2777.78 ps
+set clk_period [expr {1.0e6 / 360.0}]
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT DELAYS
