@@ -206,7 +206,8 @@ run and every proof task passed.
        were routed with their tables on pins, before the layout tops held
        them in flops. pnr-unit-expand was stopped twice in detailed routing
        by the out-of-memory killer, and the other units are under R19
-       (pnr/units, pnr/store).
+       (pnr/units, pnr/store). These runs were made at 2.78 ns and not yet
+       at 2.7778 ns (pnr/period).
    * - S1. A commit that changes only the road map also swapped the fit
        banks, moving the fitter to an unwritten or stale bank with no flag.
      - high
@@ -425,7 +426,9 @@ run and every proof task passed.
        clock tree synthesis (-140.4 ps, then -216.8 ps with the seed queue in
        its layout top), and pnr-unit-project stopped once there (-239.2 ps
        after repair, on inputs timed from the ideal edge against 279 to
-       624 ps of clock network latency) (pnr/units).
+       624 ps of clock network latency) (pnr/units). These runs and
+       syntheses were made at 2.78 ns and not yet at 2.7778 ns
+       (pnr/period).
    * - R20. Default build, seed hit 0 has three triplets and all fail the
        R-z filter. If no item carries a count, zero items cannot be told
        from items not yet made, and the prefix either waits until the cut
@@ -562,6 +565,8 @@ run and every proof task passed.
        cells, so the flow now lays out one search (7,447 cells) and places
        three as macros in the way (37,056 cells) and in lst_project (39,033
        cells), both before the seed queue was added to the layout tops.
+       These runs were made at 2.78 ns and not yet at 2.7778 ns
+       (pnr/period).
    * - R29. 400 commits apply with nothing in flight, taking the table
        version from 1 to 145, and the next event is opened by layer 1. The
        headers of layers 3 to 6 join it one to six cycles later and were

@@ -336,22 +336,28 @@ Layout
 ------
 
 ``make pnr-unit-<unit>`` runs the OpenROAD flow at ``CFG_LAYOUT`` (256 bins,
-64 roads), ASAP7, 2.78 ns, corners WC and BC, to routing and the checks of
-``syn/pnr_check.tcl``. ``make pnr`` runs every unit one after another; it
-has not been run as a whole. A whole engine is well past 40,000 cells, so
-the block is laid out unit by unit. Each layout top
-(``syn/lst_*_layout.sv``) holds the unit's wide, slowly changing inputs
-(engine table, map, coefficients, bitmaps) in flops written 32 bits or one
-entry at a time, as the engine's table register and the store's bitmap flops
-hold them in the design, so that the unit is placed with its real fan-in.
+64 roads), ASAP7, 360 MHz (2.7778 ns period in ``syn/lst.sdc``), corners WC
+and BC, to routing and the checks of ``syn/pnr_check.tcl``. ``make pnr``
+runs every unit one after another; it has not been run as a whole. A whole
+engine is well past 40,000 cells, so the block is laid out unit by unit.
+Each layout top (``syn/lst_*_layout.sv``) holds the unit's wide, slowly
+changing inputs (engine table, map, coefficients, bitmaps) in flops written
+32 bits or one entry at a time, as the engine's table register and the
+store's bitmap flops hold them in the design, so that the unit is placed
+with its real fan-in.
 Routing takes ``PNR_ROUTE_CORES`` threads (2), because the detailed router
 builds a routing graph for every thread.
 
+The rows run at 2.78 ns (359.7 MHz) were made before the SDC was set to
+360 MHz exactly. They have not yet been run at 2.7778 ns and count as a miss
+of the 360 MHz clock until they are (pnr/period in the known issues).
+
 .. list-table:: Unit layouts (``make pnr-unit-<unit>``)
    :header-rows: 1
-   :widths: 24 9 15 15 7 8 22
+   :widths: 20 12 8 14 14 6 8 18
 
    * - Unit
+     - Period
      - Cells
      - Setup slack WC / BC
      - Hold slack WC / BC
@@ -359,6 +365,7 @@ builds a routing graph for every thread.
      - Peak memory
      - Result
    * - lst_pse
+     - 2.78 ns, not yet run at 2.7778 ns
      - 1,704
      - +981.7 / +1213.2 ps
      - +3.6 / +15.4 ps
@@ -366,6 +373,7 @@ builds a routing graph for every thread.
      -
      - pass, with the tables on pins
    * - lst_align
+     - 2.78 ns, not yet run at 2.7778 ns
      - 7,724
      - +962.5 / +1275.6 ps
      - +17.9 / +20.2 ps
@@ -373,6 +381,7 @@ builds a routing graph for every thread.
      -
      - pass, with the tables on pins
    * - lst_coinc
+     - 2.78 ns, not yet run at 2.7778 ns
      - 23,085
      - +1117.7 / +1266.8 ps
      - +67.0 / +28.1 ps
@@ -380,6 +389,7 @@ builds a routing graph for every thread.
      - 8.5 GB
      - pass
    * - lst_expand_par
+     - 2.78 ns, not yet run at 2.7778 ns
      - 28,256
      - +877.1 / +1150.3 ps
      - +72.7 / +28.1 ps
@@ -387,6 +397,7 @@ builds a routing graph for every thread.
      - 8.2 GB
      - pass
    * - lst_store, 8 readers on 2 copies
+     - 2.78 ns, not yet run at 2.7778 ns
      - 36,662
      - +344.6 / +855.0 ps
      - +81.7 / **-5.8** ps
@@ -394,6 +405,7 @@ builds a routing graph for every thread.
      - 14.5 GB
      - fail, hold at BC, on the store before the two-hit reads
    * - lst_store, 10 readers on 3 copies
+     - 2.78 ns, not yet run at 2.7778 ns
      - 38,365
      - +217.1 ps after global routing (WC)
      - no violation at the 20 ps margin after global routing
@@ -402,6 +414,7 @@ builds a routing graph for every thread.
      - not finished, stopped in detailed routing, with the port delays
        from the ideal clock edge
    * - lst_expand
+     - 2.78 ns, not yet run at 2.7778 ns
      -
      -
      -
@@ -409,6 +422,7 @@ builds a routing graph for every thread.
      -
      - not finished, stopped in detailed routing by the out-of-memory killer
    * - lst_project_search, one layer search, functional pins only
+     - 2.78 ns, not yet run at 2.7778 ns
      - 6,870
      - +606.1 / +1426.8 ps
      - +35.1 / +29.5 ps
@@ -417,6 +431,7 @@ builds a routing graph for every thread.
      - pass, port delays on the unit's own tree, 93 minutes on a loaded
        machine
    * - lst_project_way, three searches as macros
+     - 2.78 ns, not yet run at 2.7778 ns
      - 47,910
      -
      - **-216.8** ps after hold repair at CTS
@@ -424,6 +439,7 @@ builds a routing graph for every thread.
      - 1.1 GB
      - fail, hold repair at CTS reached its buffer limit
    * - lst_project, P = 1, three searches as macros
+     - 2.78 ns, not yet run at 2.7778 ns
      - 50,750
      -
      - **-519.5** ps before and **-239.2** ps after hold repair at CTS
@@ -431,6 +447,7 @@ builds a routing graph for every thread.
      - 1.3 GB
      - fail, hold repair at CTS reached its buffer limit
    * - lst_project, P = 1, port delays on the unit's own tree
+     - 2.78 ns, not yet run at 2.7778 ns
      - 50,750
      - +675.5 ps after CTS
      - +0.4 ps after CTS (BC), no hold buffer
@@ -495,6 +512,8 @@ We studied the tree on ``lst_project`` (three layer searches and four
 register files as macros, 5,533 flops, a 234 um square die). The searches
 were read as views of a search layout taken after its own CTS, whose clock
 pin carries an insertion delay of 123 to 154 ps at WC in the Liberty view.
+Every figure of this section was taken at 2.78 ns and has not yet been run
+at 2.7778 ns.
 
 Cause
 ~~~~~
@@ -593,7 +612,7 @@ search). The SDC picked the clock pin of a bitmap table flop
 (``u_tables.u_bitmap.q[544]``), whose latency is 377.3 ps at WC and 257.9 ps
 at BC. The CTS stage took 133 s with a 1.0 GB peak.
 
-.. list-table:: lst_project after CTS
+.. list-table:: lst_project after CTS, at 2.78 ns, not yet run at 2.7778 ns
    :header-rows: 1
 
    * - Figure
@@ -669,8 +688,13 @@ Synthesis
 
 ``make synth`` synthesizes the full-size ``lst_top`` of the default build
 and ``make synth-unit-top_minimal`` that of the minimal build (ASAP7, WC
-corner at 2.78 ns, before placement, data pins only, reset arcs cut). Each
-unit keeps one level of hierarchy so that the report can name it.
+corner, before placement, data pins only, reset arcs cut). Each unit keeps
+one level of hierarchy so that the report can name it.
+
+Every synthesis figure below was taken at 2.78 ns (359.7 MHz), before the
+SDC was set to 360 MHz exactly, and has not yet been run at 2.7778 ns. The
+slack figures count as a miss of the 360 MHz clock until the runs are
+repeated (pnr/period).
 
 Both full-size runs were made on an RTL that later changes have passed:
 lst_evseq keeps a buffer's owning tag after its event has left,
@@ -688,7 +712,7 @@ lost its check-only pins. Each of these is small beside its unit
      - Cells
      - Macros
      - Area
-     - Worst setup slack WC
+     - Worst setup slack WC at 2.78 ns
      - Wall time
    * - Default
      - ``make synth``
@@ -717,7 +741,7 @@ includes the macros):
      - Cells
      - Macros
      - Area
-     - Worst setup slack WC
+     - Worst setup slack WC at 2.78 ns
    * - lst_ingest
      - 6
      - 7,234
@@ -822,7 +846,7 @@ and emission stay):
      - Cells
      - Macros
      - Area
-     - Worst setup slack WC
+     - Worst setup slack WC at 2.78 ns
    * - lst_ingest
      - 6
      - 7,514
@@ -927,7 +951,8 @@ runs from a lane's triplet queue pointer through the deal to the seed
 table's truncation flags (+1410.2 ps).
 
 ``make synth-unit-<unit>`` gives synthesis and pre-placement timing of one
-unit at ``CFG_LAYOUT`` (WC corner). No run has a failing endpoint. The rows
+unit at ``CFG_LAYOUT`` (WC corner). No run has a failing endpoint at
+2.78 ns. The rows
 with the searches as macros were made before the layout tops put the seed
 queue in front of the unit, which the layout runs include. The last column
 names the RTL each run was made on where it is not the current one.
@@ -939,7 +964,7 @@ names the RTL each run was made on where it is not the current one.
      - Run
      - Cells
      - Area
-     - Worst setup slack
+     - Worst setup slack at 2.78 ns
      - RTL of the run
    * - lst_project_way, three layer searches
      - ``make synth-unit-project_way``

@@ -127,7 +127,7 @@ Verilog 13 for `make netlist-test`.
 | Completion bound at the ports, events with the output ready throughout | as specified in `doc/interface.rst` (Completion bound) | no checked event over it (87 events in top/stress_lag_plain, least margin 29 cycles; least margin 5 cycles in top/bound_skip and 25 in top/bound_refused) | no checked event over it (least margin 4 cycles in top_minimal/bound_skip and 25 in top_minimal/bound_refused) | `make test`: the `completion bound` line of each run |
 | Unit layouts at `CFG_LAYOUT` | every net routed, 0 router DRC, no negative slack at WC and BC | not met, see the lines below | | `make pnr-unit-<unit>` |
 | Gate-level test | one top-level test on the netlist, every control output known after reset from X | passes at `CFG_NETLIST_FULL` (the default build's stages at reduced sizes, 833,680 cells), each step run alone with about 10 GB free (syn/netlist-full-memory) | passes at `CFG_NETLIST` (this build's stages at reduced sizes) | `make netlist-test`, `make netlist-<step> NETLIST_TOP=<top>` |
-| Full-size synthesis at 2.78 ns | no failing endpoint | 1,603,466 cells, +381.8 ps worst setup slack at WC, on an earlier RTL (syn/full-size) | 2,250,453 cells, +727.4 ps, on the same RTL | `make synth`, `make synth-unit-top_minimal` |
+| Full-size synthesis at 360 MHz | no failing endpoint | not met: at 2.78 ns, not yet run at 2.7778 ns, 1,603,466 cells, +381.8 ps worst setup slack at WC, on an earlier RTL (syn/full-size) | not met: at 2.78 ns, not yet run at 2.7778 ns, 2,250,453 cells, +727.4 ps, on the same RTL | `make synth`, `make synth-unit-top_minimal` |
 | CI wall time on 8 cores | aimed at half an hour, at most an hour | make took 1,985 s (33 min) in the timed run on a clean clone, over the half hour (ci/time) | one run for both builds | `.ci/run` |
 
 The sample runs are sample_2000 (2,000 events at 48 hits per layer and 20
@@ -138,8 +138,10 @@ the run name. `doc/performance.rst` gives the engine cycle classes, the
 sample figures and the sizing of the minimal build, and `doc/signoff.rst`
 the proofs, mutants, coverage, layouts, syntheses and gate-level steps.
 
-Unit layouts (`make pnr-unit-<unit>`, ASAP7 at 2.78 ns, WC and BC), one
-line each, with the figures in `doc/signoff.rst`:
+Unit layouts (`make pnr-unit-<unit>`, ASAP7, WC and BC), one line each,
+with the figures in `doc/signoff.rst`. Every run below was made at 2.78 ns
+and not yet at 2.7778 ns, so none meets the 360 MHz clock until it is run
+again:
 
 - lst_pse, lst_align: pass, on runs made with their tables on pins.
 - lst_coinc, lst_expand_par: pass.
@@ -163,6 +165,8 @@ there still runs under `make test` but does not fail the target.
 
 - pnr/units, pnr/store, pnr/macro-corners: the layouts above that have not
   passed, and macro Liberty views with one typical corner.
+- pnr/period: the layouts and syntheses above were run at 2.78 ns
+  (359.7 MHz) and not yet at 2.7778 ns.
 - syn/full-size: both full-size syntheses were made on an earlier RTL.
 - syn/netlist-default, syn/netlist-full-memory: both gate-level tops run at
   reduced sizes, the steps of the default build's stages need about 10 GB of
