@@ -428,7 +428,8 @@ run and every proof task passed.
        after repair, on inputs timed from the ideal edge against 279 to
        624 ps of clock network latency) (pnr/units). These runs and
        syntheses were made at 2.78 ns and not yet at 2.7778 ns
-       (pnr/period).
+       (pnr/period). pnr-unit-project_search has since passed at 2.7778 ns
+       on the final RTL (6,869 cells, 0 DRC, no negative slack).
    * - R20. Default build, seed hit 0 has three triplets and all fail the
        R-z filter. If no item carries a count, zero items cannot be told
        from items not yet made, and the prefix either waits until the cut
@@ -566,7 +567,7 @@ run and every proof task passed.
        three as macros in the way (37,056 cells) and in lst_project (39,033
        cells), both before the seed queue was added to the layout tops.
        These runs were made at 2.78 ns and not yet at 2.7778 ns
-       (pnr/period).
+       (pnr/period). The search has since passed at 2.7778 ns (R19).
    * - R29. 400 commits apply with nothing in flight, taking the table
        version from 1 to 145, and the next event is opened by layer 1. The
        headers of layers 3 to 6 join it one to six cycles later and were

@@ -350,7 +350,9 @@ builds a routing graph for every thread.
 
 The rows run at 2.78 ns (359.7 MHz) were made before the SDC was set to
 360 MHz exactly. They have not yet been run at 2.7778 ns and count as a miss
-of the 360 MHz clock until they are (pnr/period in the known issues).
+of the 360 MHz clock until they are (pnr/period in the known issues). The
+layer search was laid out again at 2.7778 ns, with the two routing threads
+and beside other work, and its peak memory is that of detailed routing.
 
 .. list-table:: Unit layouts (``make pnr-unit-<unit>``)
    :header-rows: 1
@@ -422,14 +424,13 @@ of the 360 MHz clock until they are (pnr/period in the known issues).
      -
      - not finished, stopped in detailed routing by the out-of-memory killer
    * - lst_project_search, one layer search, functional pins only
-     - 2.78 ns, not yet run at 2.7778 ns
-     - 6,870
-     - +606.1 / +1426.8 ps
-     - +35.1 / +29.5 ps
+     - 2.7778 ns (360 MHz)
+     - 6,869
+     - +603.3 / +1420.4 ps
+     - +30.7 / +28.1 ps
      - 0
-     - 2.8 GB
-     - pass, port delays on the unit's own tree, 93 minutes on a loaded
-       machine
+     - 2.9 GB
+     - pass, port delays on the unit's own tree, 49 minutes
    * - lst_project_way, three searches as macros
      - 2.78 ns, not yet run at 2.7778 ns
      - 47,910
