@@ -155,6 +155,8 @@ module lst_evseq
   assign head_open = (count_q > COUNT_W'(start)) && !next_cut && !(&owner_q[next_buf].closed);
 
   // RELEASE AND CLOSES
+  // A close counts for the owner at the start of the cycle, and the owner
+  // keeps it unless a header takes the buffer (see CLOSES BEFORE A TAKE)
   logic    [1:0]             released;  // both engines done with the buffer
   logic    [1:0]             held;  // processing event keeps the buffer
   logic    [1:0]             vacated;  // the owner's event leaves the buffer
@@ -317,6 +319,31 @@ module lst_evseq
     end
   end
 
+  // CLOSES BEFORE A TAKE
+  // Words of one cycle act in layer order, and a layer closes its own event
+  // before its header is judged. A cut event therefore keeps the closes of
+  // the layers up to the first header that takes its buffer, and loses those
+  // of the layers above it.
+  logic    [1:0][LAYERS-1:0] taken_before;  // a lower layer took the buffer this cycle
+  record_t [1:0]             rec_cut;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      rec_cut[b] = owner_q[b].rec;
+      for (int j = 0; j < LAYERS; j++) begin
+        taken_before[b][j] = 1'b0;
+        for (int i = 0; i < j; i++) begin
+          if (take[i] && (parity[i] == 1'(b))) taken_before[b][j] = 1'b1;
+        end
+        if (close_hit[b][j] && !taken_before[b][j]) begin
+          rec_cut[b].bad[j]   = (evt[j].kind == ING_ABORT);
+          rec_cut[b].trunc[j] = evt[j].truncated;
+          rec_cut[b].hits[j]  = evt[j].hits;
+        end
+      end
+    end
+  end
+
   // NEXT STATE
   logic                         cut_d;
   lst_evctx_t                   start_ctx_d;
@@ -353,7 +380,7 @@ module lst_evseq
     // start context
     if (head.cut) start_ctx_d = head.ctx;
     else if (taken_buf[head.buf_sel])
-      start_ctx_d = context_of(rec_closed[head.buf_sel], head.buf_sel, 1'b1);
+      start_ctx_d = context_of(rec_cut[head.buf_sel], head.buf_sel, 1'b1);
     else start_ctx_d = context_of(owner_q[head.buf_sel].rec, head.buf_sel, 1'b0);
 
     // queue: freeze owners that lose their buffer, pop, then append
@@ -361,7 +388,7 @@ module lst_evseq
       converted[s] = queue_q[s];
       if ((COUNT_W'(s) < count_q) && !queue_q[s].cut && taken_buf[queue_q[s].buf_sel]) begin
         converted[s].cut = 1'b1;
-        converted[s].ctx = context_of(rec_closed[queue_q[s].buf_sel], queue_q[s].buf_sel, 1'b1);
+        converted[s].ctx = context_of(rec_cut[queue_q[s].buf_sel], queue_q[s].buf_sel, 1'b1);
       end
     end
     kept = count_q - COUNT_W'(start);
@@ -526,6 +553,10 @@ module lst_evseq
       (earlier_q[j] & ~{owner_q[1].owned, owner_q[0].owned}) == '0);
     a_earlier_one :
     assert property (@(posedge clk) disable iff (!rst_n) earlier_q[j] != 2'b11);
+    // A header ends its layer's open event as malformed before it is judged
+    a_header_close_bad :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[j] && evt_valid[j] |-> evt[j].kind == ING_ABORT);
   end
   a_latest_owned :
   assert property (@(posedge clk) disable iff (!rst_n)

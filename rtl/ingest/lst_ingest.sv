@@ -59,6 +59,8 @@ module lst_ingest
   phi_t      phi;
   z_t        z;
   logic      tag_pass;  // tag check of the word, if it is a header
+  logic      close_word;  // the word closes the layer's open event
+  logic      close_right;  // and is a trailer of the open tag
 
   // The synchronized reset is the ready, so the link is taken in the first
   // cycle after reset and never while the framing state is held in reset.
@@ -107,14 +109,29 @@ module lst_ingest
   assign pass_accepted = within_jump(in_tag, tag);
   assign pass_rejected = !seen_header || jump_from_last || (in_tag == tag_t'(tag + 1'b1));
 
+  // CLOSE CHECK
+  // Made like the tag check, so that a close leaves from flops in the cycle
+  // in which the sequencer judges a header of the same port cycle. A judged
+  // header leaves the event open under its own tag only if it is accepted,
+  // and any other judged word leaves it open unless that word closes it.
+  logic open_kept;
+  logic close_kept;
+  logic close_accepted;
+
+  assign open_kept      = event_open && !evt_valid;
+  assign close_kept     = open_kept && ((in_type != WORD_HIT) || (in_tag != open_tag));
+  assign close_accepted = (in_type != WORD_HIT) || (in_tag != tag);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid <= 1'b0;
-      word_type  <= WORD_HIT;
-      tag        <= '0;
-      phi        <= '0;
-      z          <= '0;
-      tag_pass   <= 1'b0;
+      word_valid  <= 1'b0;
+      word_type   <= WORD_HIT;
+      tag         <= '0;
+      phi         <= '0;
+      z           <= '0;
+      tag_pass    <= 1'b0;
+      close_word  <= 1'b0;
+      close_right <= 1'b0;
     end else begin
       word_valid <= s_tvalid;
       if (s_tvalid) begin
@@ -122,9 +139,19 @@ module lst_ingest
         tag       <= in_tag;
         phi       <= s_tdata[IN_PHI_LSB+:PHI_W];
         z         <= s_tdata[IN_Z_LSB+:Z_W];
-        if (!is_header) tag_pass <= pass_kept;
-        else if (accept) tag_pass <= pass_accepted;
-        else tag_pass <= pass_rejected;
+        if (!is_header) begin
+          tag_pass    <= pass_kept;
+          close_word  <= close_kept;
+          close_right <= (in_type == WORD_TRAILER) && (in_tag == open_tag);
+        end else if (accept) begin
+          tag_pass    <= pass_accepted;
+          close_word  <= close_accepted;
+          close_right <= (in_type == WORD_TRAILER) && (in_tag == tag);
+        end else begin
+          tag_pass    <= pass_rejected;
+          close_word  <= 1'b0;
+          close_right <= 1'b0;
+        end
       end
     end
   end
@@ -132,6 +159,15 @@ module lst_ingest
   assign hdr_valid = is_header && tag_pass;
   assign hdr_tag   = tag;
   assign accept    = hdr_valid && hdr_grant;
+
+  // CLOSE
+  assign evt_valid = word_valid && close_word;
+  assign evt = '{
+          kind: close_right ? ING_CLOSE : ING_ABORT,
+          tag: open_tag,
+          hits: hit_total,
+          truncated: truncated
+      };
 
   // BINNING
   lst_ing_tab_t           tab;
@@ -169,8 +205,6 @@ module lst_ingest
   tag_t         reject_tag_d;
   logic         fill_d;
   logic         clear_d;
-  logic         evt_valid_d;
-  lst_ing_evt_t evt_d;
   logic         window_drop_d;
   logic         frame_drop_d;
 
@@ -185,18 +219,13 @@ module lst_ingest
     reject_tag_d   = reject_tag;
     fill_d         = 1'b0;
     clear_d        = 1'b0;
-    evt_valid_d    = 1'b0;
-    evt_d          = '{kind: ING_ABORT, tag: open_tag, hits: hit_total, truncated: truncated};
     window_drop_d  = 1'b0;
     frame_drop_d   = 1'b0;
 
     if (word_valid) begin
       unique case (word_type)
         WORD_HEADER: begin
-          if (event_open) begin
-            evt_valid_d  = 1'b1;
-            event_open_d = 1'b0;
-          end
+          event_open_d = 1'b0;
           if (accept) begin
             event_open_d   = 1'b1;
             open_tag_d     = tag;
@@ -217,7 +246,6 @@ module lst_ingest
           if (!event_open) begin
             frame_drop_d = 1'b1;
           end else if (tag != open_tag) begin
-            evt_valid_d  = 1'b1;
             event_open_d = 1'b0;
           end else if (!in_window) begin
             window_drop_d = 1'b1;
@@ -233,15 +261,12 @@ module lst_ingest
           if (!event_open) begin
             frame_drop_d = 1'b1;
           end else begin
-            evt_valid_d  = 1'b1;
             event_open_d = 1'b0;
-            if (tag == open_tag) evt_d.kind = ING_CLOSE;
           end
         end
 
         default: begin
           if (event_open) begin
-            evt_valid_d  = 1'b1;
             event_open_d = 1'b0;
           end else begin
             frame_drop_d = 1'b1;
@@ -280,14 +305,11 @@ module lst_ingest
       fill        <= '0;
       clear_valid <= 1'b0;
       clear_buf   <= 1'b0;
-      evt_valid   <= 1'b0;
-      evt         <= '0;
       window_drop <= 1'b0;
       frame_drop  <= 1'b0;
     end else begin
       fill_valid  <= fill_d;
       clear_valid <= clear_d;
-      evt_valid   <= evt_valid_d;
       window_drop <= window_drop_d;
       frame_drop  <= frame_drop_d;
       if (fill_d) begin
@@ -300,7 +322,6 @@ module lst_ingest
         };
       end
       if (clear_d) clear_buf <= tag[0];
-      if (evt_valid_d) evt <= evt_d;
     end
   end
 
@@ -347,6 +368,16 @@ module lst_ingest
   ));
   a_no_open_evt :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> evt.kind != ING_OPEN);
+  // The close made as the word was registered is the one the framing state
+  // gives for it now
+  a_close_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_valid == (word_valid && event_open && ((word_type != WORD_HIT) || (tag != open_tag))));
+  a_close_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_valid |-> (evt.kind == ING_CLOSE) == ((word_type == WORD_TRAILER) && (tag == open_tag)));
+  a_close_leaves_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !accept |=> !event_open);
   a_header_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
     hdr_accept |=> word_valid && (word_type == WORD_HEADER));

@@ -178,8 +178,6 @@ module tb_evseq;
     lst_fill_t                 exp_fill                                                    [LAYERS];
     bit                        exp_clear_valid                                             [LAYERS];
     bit                        exp_clear_buf                                               [LAYERS];
-    bit                        exp_evt_valid                                               [LAYERS];
-    lst_ing_evt_t              exp_evt                                                     [LAYERS];
     bit                        exp_window_drop                                             [LAYERS];
     bit                        exp_frame_drop                                              [LAYERS];
     bit                        exp_start;
@@ -193,6 +191,8 @@ module tb_evseq;
     int                        version_refusals;  // headers refused for an older version
 
     // expected outputs of the cycle of the step
+    bit                        exp_evt_valid                                               [LAYERS];
+    lst_ing_evt_t              exp_evt                                                     [LAYERS];
     bit           [LAYERS-1:0] exp_grant;
     bit                        exp_bind;
     bit                        exp_take;  // a header opened a new event
@@ -313,25 +313,31 @@ module tb_evseq;
       return 1;
     endfunction
 
-    function lst_ing_evt_t close_record(lst_ing_evt_e kind, int j);
-      lst_ing_evt_t r;
-      r.kind      = kind;
-      r.tag       = layer_tag[j];
-      r.hits      = cnt_t'(layer_hits[j]);
-      r.truncated = layer_trunc[j];
-      return r;
+    // A close goes to the sequencer in the cycle of its word and counts for
+    // the owner of its buffer, unless a header earlier in layer order took
+    // that buffer in this cycle
+    function void close_event(lst_ing_evt_e kind, int j);
+      event_c e = owner[layer_tag[j][0]];
+      exp_evt_valid[j]     = 1;
+      exp_evt[j].kind      = kind;
+      exp_evt[j].tag       = layer_tag[j];
+      exp_evt[j].hits      = cnt_t'(layer_hits[j]);
+      exp_evt[j].truncated = layer_trunc[j];
+      layer_open[j]        = 0;
+      if (e != null && e.tag == layer_tag[j] && e.joined[j] && !e.closed[j]) begin
+        e.closed[j] = 1;
+        e.bad[j]    = (kind == ING_ABORT);
+        e.trunc[j]  = layer_trunc[j];
+        e.hits[j]   = cnt_t'(layer_hits[j]);
+      end
     endfunction
 
     function void step();
-      lst_ing_evt_t              closes     [LAYERS];
-      bit                        close_valid[LAYERS];
-      bit           [LAYERS-1:0] switched;
-      event_c                    head;
-      bit                        go;
+      bit     [LAYERS-1:0] switched;
+      event_c              head;
+      bit                  go;
 
       for (int j = 0; j < LAYERS; j++) begin
-        close_valid[j]     = exp_evt_valid[j];
-        closes[j]          = exp_evt[j];
         exp_fill_valid[j]  = 0;
         exp_clear_valid[j] = 0;
         exp_evt_valid[j]   = 0;
@@ -359,19 +365,6 @@ module tb_evseq;
         no_head = next == null;
         reserved = next != null && !next.cut && !all_closed(next);
         reserved_buf = (next != null) ? next.buf_sel : 1'b0;
-      end
-
-      // closes of the previous cycle
-      for (int j = 0; j < LAYERS; j++) begin
-        if (close_valid[j]) begin
-          event_c e = owner[closes[j].tag[0]];
-          if (e != null && e.tag == closes[j].tag && e.joined[j] && !e.closed[j]) begin
-            e.closed[j] = 1;
-            e.bad[j]    = (closes[j].kind == ING_ABORT);
-            e.trunc[j]  = closes[j].truncated;
-            e.hits[j]   = closes[j].hits;
-          end
-        end
       end
 
       // engine and output releases (the event keeps owning its buffer)
@@ -403,11 +396,7 @@ module tb_evseq;
         phi  = in_word[j][15:0];
         case (kind)
           WORD_HEADER: begin
-            if (layer_open[j]) begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j]       = close_record(ING_ABORT, j);
-              layer_open[j]    = 0;
-            end
+            if (layer_open[j]) close_event(ING_ABORT, j);
             d = t - layer_last[j];
             pass = !layer_seen[j] || (d >= 1 && d <= 4) ||
                 (layer_rej_valid[j] && t == tag_t'(layer_rej_tag[j] + 8'd1));
@@ -433,9 +422,7 @@ module tb_evseq;
             if (!layer_open[j]) begin
               exp_frame_drop[j] = 1;
             end else if (t != layer_tag[j]) begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j]       = close_record(ING_ABORT, j);
-              layer_open[j]    = 0;
+              close_event(ING_ABORT, j);
             end else begin
               scaled = (int'(phi) - int'(layer_tab[j].phi_low)) >>> layer_tab[j].shift;
               if (phi < layer_tab[j].phi_low || phi > layer_tab[j].phi_high ||
@@ -458,16 +445,12 @@ module tb_evseq;
             if (!layer_open[j]) begin
               exp_frame_drop[j] = 1;
             end else begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j] = close_record((t == layer_tag[j]) ? ING_CLOSE : ING_ABORT, j);
-              layer_open[j] = 0;
+              close_event((t == layer_tag[j]) ? ING_CLOSE : ING_ABORT, j);
             end
           end
           default: begin
             if (layer_open[j]) begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j]       = close_record(ING_ABORT, j);
-              layer_open[j]    = 0;
+              close_event(ING_ABORT, j);
             end else begin
               exp_frame_drop[j] = 1;
             end
@@ -646,18 +629,6 @@ module tb_evseq;
             $sformatf(
             "layer %0d clear %0b, expected %0b", j + 1, clear_valid[j], model.exp_clear_valid[j]));
       end
-      if (evt_valid[j] || model.exp_evt_valid[j]) begin
-        check(
-            evt_valid[j] == model.exp_evt_valid[j] && (!evt_valid[j] || evt[j] == model.exp_evt[j]),
-            $sformatf(
-            "layer %0d close %0b %p, expected %0b %p",
-            j + 1,
-            evt_valid[j],
-            evt[j],
-            model.exp_evt_valid[j],
-            model.exp_evt[j]
-            ));
-      end
       if (window_drop[j] || model.exp_window_drop[j] || frame_drop[j] || model.exp_frame_drop[j]) begin
         check(
             window_drop[j] == model.exp_window_drop[j] && frame_drop[j] == model.exp_frame_drop[j],
@@ -806,6 +777,23 @@ module tb_evseq;
     end else begin
       model.reset();
     end
+
+    // closes of the words judged in this cycle
+    for (int j = 0; j < LAYERS; j++) begin
+      if (evt_valid[j] || model.exp_evt_valid[j]) begin
+        check(
+            evt_valid[j] == model.exp_evt_valid[j] && (!evt_valid[j] || evt[j] == model.exp_evt[j]),
+            $sformatf(
+            "layer %0d close %0b %p, expected %0b %p",
+            j + 1,
+            evt_valid[j],
+            evt[j],
+            model.exp_evt_valid[j],
+            model.exp_evt[j]
+            ));
+      end
+    end
+
     for (int j = 0; j < LAYERS; j++) begin
       model.in_valid[j] = s_tvalid[j] && rst_n;
       model.in_word[j]  = s_tdata[j];
