@@ -188,7 +188,7 @@ Framing and tags
 
 Each layer accepts or rejects each header it receives.
 
-* The first header after reset passes the tag check.
+* The first header that a layer receives after reset passes the tag check.
 * Otherwise, with ``d = (tag - last) mod 256`` where ``last`` is the tag of
   the layer's last accepted header, the header passes when ``1 <= d <= 4``.
 * A header also passes when the layer's latest header was rejected and the
@@ -197,10 +197,15 @@ Each layer accepts or rejects each header it receives.
   hits, trailers and invalid words between the two do not matter. An
   accepted header or a reset ends the rule. Two consecutive tags
   resynchronize a link after a corrupted tag or a long outage.
-* A header that passes the tag check is accepted only if its buffer
-  (``tag mod 2``) is free, owned by the same tag, or owned by an older tag,
-  that is one that the new tag is ahead of by 1 to 127. Headers of one cycle
-  on several layers are taken in layer order 1 to 6.
+* A header that passes the tag check takes its buffer (``tag mod 2``),
+  joins the event that owns it, or is rejected, by the buffer rule of Event
+  sequencing. Words of one cycle on several layers act in layer order 1 to
+  6.
+
+A layer that has accepted no header since reset has no ``last``. Once its
+first header has been rejected, each later header passes the tag check only
+by resynchronization (one more than the tag of the layer's latest rejected
+header), until the layer accepts a header.
 
 A header is also rejected
 
@@ -225,7 +230,7 @@ A rejected header and every word after it, up to the next accepted header,
 are discarded and counted as framing drops. A rejected header does not
 change ``last``. The word that makes an event malformed is not
 counted as a framing drop, but the words dropped after it are. Words of an
-event whose buffer a newer tag has taken are handled as usual on their
+event whose buffer another header has taken are handled as usual on their
 layer, and that layer's close of the event does not count.
 
 Inside an open event, a hit or trailer whose tag differs from the header's
@@ -239,16 +244,67 @@ outside an open event are dropped and counted.
 Event sequencing
 ----------------
 
-Each buffer is free or owned by one tag, and both are free after reset. The
-first accepted header of a tag takes its buffer. The tag keeps owning the
-buffer after its event has left, until a header of a newer tag takes it, so a
-buffer is never free again before the next reset. An event uses its buffer
-from its first accepted header until both engines have finished it, or until
-its start if it is malformed. A header that takes a buffer whose event still
-uses it cuts that event. A take after the event has left cuts nothing. An
-event is filled when all six layers have closed it, each with a trailer or as
-malformed. A layer's close counts only if that layer opened the current owner
-of the buffer.
+Each buffer is free or owned by one tag, and both are free after reset. A
+header that takes a buffer opens an event, which owns the buffer from then
+on. The owner keeps the buffer after its event has left, until another
+header takes it, so a buffer is never free again before the next reset. An
+event uses its buffer from its first accepted header until both engines
+have finished it, or until its start if it is malformed. A header that
+takes a buffer whose event still uses it cuts that event. A take after the
+event has left cuts nothing. An event is filled when all six layers have
+closed it, each with a trailer or as malformed.
+
+A layer's close counts only for the owner that the layer joined, and only if
+no header of a lower layer took that buffer earlier in the cycle. A header
+that arrives inside its layer's open event closes that event before it is
+judged, so that close counts even when the header then takes the buffer.
+
+Against the owning tag T of a buffer, a tag x is old when
+``(T - x) mod 256`` is 1 to 16, ahead when ``(x - T) mod 256`` is 1 to 127,
+and far when it is neither of these nor T. Ahead and far tags are newer
+than T. A header that passes the tag check is compared with the owner of
+its buffer at the start of the cycle, or with the last header that took
+that buffer earlier in the cycle, and
+
+* takes a free buffer,
+* joins the owner when its tag is T, unless Framing and tags rejects it,
+* takes the buffer when its tag is ahead,
+* is rejected when its tag is old,
+* takes the buffer when its tag is far, unless its layer joined the owner,
+  the owner is filled and its event still uses the buffer. Then it is
+  rejected. These three conditions are read at the start of the cycle, and
+  an owner opened in the cycle is never filled.
+
+An owner is unconfirmed while only the layer whose first header since reset
+opened it has joined it. A header of another tag from any other layer takes
+the buffer of an unconfirmed owner, whatever the distance of the tags. An
+owner opened in a cycle stays unconfirmed until another layer joins it in
+that cycle.
+
+Old tags keep a repeated or late header from reopening an event that has
+left, for up to 16 events, which is twice the number of events the block
+holds at once. Far tags replace an owner with a corrupted or stale tag. The
+exception for far tags keeps a link that resynchronizes onto a stale tag
+from cutting an event it has already filled. The rules give these outcomes:
+
+* After an outage of N events on every link, the returning headers are
+  rejected for N = 237 to 254, for at most 19 events, because their tags are
+  old against the stale owners or equal to an owner that every layer joined.
+  After any other outage the links are back within the two events of
+  resynchronization.
+* A link that lags L events behind the others is rejected for L up to 17,
+  or 18 depending on the place of the header in the event period. From
+  L = 19 its tags are far behind owners that it never joined, so it takes
+  their buffers and cuts their events, and its own tags go out as extra cut
+  events.
+* A single corrupted tag that turns a layer's header k into k + 1 passes
+  the tag check (2 after k - 1), takes the buffer of k - 1 and cuts it, even
+  while it is processed. Event k misses that layer and is cut, and the k + 1
+  event is malformed. A lost header k followed by k + 1 looks the same.
+* A link that resynchronizes onto a tag 17 or more behind its layer's last
+  event, once that event has left, opens an extra event of that tag, which
+  goes out cut. The layer's next header then fails the tag check, so one
+  more event misses that layer and is cut.
 
 Events are processed and output in the order in which their first headers
 were accepted. Event k starts when all of these hold:
@@ -267,7 +323,7 @@ malformed bits of the layers that closed it before the cut, and it counts in
 ``TOT_MALFORMED`` and ``TOT_CUT``. Once it has started it can no longer be
 cut, because it left its buffer at its start.
 
-An event is cut when a header of a newer tag takes its buffer:
+An event is cut when a header takes its buffer:
 
 * If the event had not started, it keeps its place in the order and goes out
   in its turn as a header and a trailer with the cut flag and prefixes of 0.
@@ -896,7 +952,7 @@ Error cases
      - dropped, window-drop counter
    * - 129th hit of a layer
      - dropped, layer truncated flag in header and trailer
-   * - header failing the tag check, or whose buffer holds a newer event
+   * - header failing the tag check or rejected by the buffer rule
      - it and its words discarded, framing-drop counter
    * - word with another tag inside an event
      - event malformed on that layer, header and trailer only
@@ -906,7 +962,7 @@ Error cases
      - open event malformed, new header judged as usual
    * - hit, trailer or invalid word outside an event
      - dropped, framing-drop counter
-   * - header of a newer event takes a buffer still in use
+   * - header takes a buffer still in use
      - older event cut, cut counter
    * - candidate buffer full
      - prefix lowered, flag
@@ -967,13 +1023,13 @@ Tables and commit
 Every table register is a shadow. Software writes the shadow and then writes
 ``COMMIT``. The commit is pending until it binds. It binds in the first
 cycle after the commit write in which headers open one or more events (take
-a buffer) and the tag of every event opened in that cycle is ahead (by 1 to
-127, mod 256) of the tag owning each buffer at the start of the cycle. A
-free buffer sets no condition. The events opened in that cycle and every
-later one run entirely under the new tables, and their headers report the
-new table version, which is one more than the previous version (mod 256).
-Events opened earlier keep the old version, even when they were opened
-after the commit write.
+a buffer) and the tag of every event opened in that cycle is newer (see
+Event sequencing) than the tag owning each buffer at the start of the
+cycle. A free buffer sets no condition. The events opened in that cycle
+and every later one run entirely under the new tables, and their headers
+report the new table version, which is one more than the previous version
+(mod 256). Events opened earlier keep the old version, even when they were
+opened after the commit write.
 
 The rule keeps every layer on a rising version. For example, when every
 layer has taken tag 40 and layer 1 loses event 41 and takes the header of
@@ -1562,9 +1618,9 @@ Meeting requests
   the output order.
 * A commit write and an event's first header in one cycle: the event keeps
   the old version.
-* A header of a newer tag takes an event's buffer in the cycle in which
-  that event starts: the event starts as cut, is not processed, and goes
-  out with prefixes of 0.
+* A header takes an event's buffer in the cycle in which that event starts:
+  the event starts as cut, is not processed, and goes out with prefixes of
+  0.
 * A cut and the completion of a seed hit in one cycle: the seed hit counts
   as complete if its closing item had been seen and its last item left
   projection in that cycle or before.

@@ -116,6 +116,7 @@ module lst_top
   logic         [LAYERS-1:0]                    clear_buf;
   logic         [LAYERS-1:0]                    hdr_valid;
   tag_t         [LAYERS-1:0]                    hdr_tag;
+  logic         [LAYERS-1:0]                    hdr_first;
   logic         [LAYERS-1:0]                    hdr_grant;
   logic         [LAYERS-1:0]                    hdr_accept;
   logic         [LAYERS-1:0]                    evt_valid;
@@ -165,6 +166,7 @@ module lst_top
         .buf_version       (buf_version),
         .hdr_valid         (hdr_valid[j]),
         .hdr_tag           (hdr_tag[j]),
+        .hdr_first         (hdr_first[j]),
         .hdr_grant         (hdr_grant[j]),
         .fill_valid        (fill_valid[j]),
         .fill              (fill[j]),
@@ -261,6 +263,7 @@ module lst_top
       .rst_n         (rst_sync_n),
       .hdr_valid     (hdr_valid),
       .hdr_tag       (hdr_tag),
+      .hdr_first     (hdr_first),
       .hdr_grant     (hdr_grant),
       .evt_valid     (evt_valid),
       .evt           (evt),

@@ -10,6 +10,7 @@ module lst_evseq
     // ingest
     input  logic         [LAYERS-1:0] hdr_valid,
     input  tag_t         [LAYERS-1:0] hdr_tag,
+    input  logic         [LAYERS-1:0] hdr_first,   // layer has accepted no header since reset
     output logic         [LAYERS-1:0] hdr_grant,
     input  logic         [LAYERS-1:0] evt_valid,
     input  lst_ing_evt_t [LAYERS-1:0] evt,
@@ -58,7 +59,8 @@ module lst_evseq
   // still needs the buffer is kept apart, in in_use_q.
   typedef struct packed {
     logic              owned;
-    logic [LAYERS-1:0] joined;  // layer header accepted for this owner
+    logic              unconfirmed;  // opened by a layer's first header, joined by no other
+    logic [LAYERS-1:0] joined;       // layer header accepted for this owner
     logic [LAYERS-1:0] closed;
     record_t           rec;
   } owner_t;
@@ -88,10 +90,23 @@ module lst_evseq
     };
   endfunction
 
+  // Against an owning tag, a tag 1 to TAG_OLD behind is old, one 1 to 127
+  // ahead is ahead, and any other but the owner's own is far. Ahead and far
+  // tags are newer.
+  function automatic logic old_for(tag_t owner, tag_t header);
+    tag_t behind;
+    behind  = owner - header;
+    old_for = (behind != '0) && (behind <= tag_t'(TAG_OLD));
+  endfunction
+
   function automatic logic ahead_of(tag_t later, tag_t earlier);
     tag_t step;
     step     = later - earlier;
     ahead_of = (step != '0) && !step[TAG_W-1];
+  endfunction
+
+  function automatic logic newer_than(tag_t owner, tag_t header);
+    newer_than = (header != owner) && !old_for(owner, header);
   endfunction
 
   function automatic logic version_ahead_of(ver_t later, ver_t earlier);
@@ -188,28 +203,38 @@ module lst_evseq
   // its last tag can meet such an event after its layer has loaded newer
   // tables. The rule compares opening order, not the distance of versions,
   // because any number of commits can bind while nothing is in flight.
+  //
+  // A far tag does not take an owner that its layer joined, that is filled
+  // and whose event still uses the buffer, because that is a link back
+  // from a resynchronization onto a stale tag. The state read is the one at
+  // the start of the cycle, and an owner opened in the cycle is never filled.
   logic [LAYERS-1:0]             parity;
   logic [LAYERS-1:0]             same_owner;  // header tag owns its buffer
   logic [LAYERS-1:0]             older_version;  // owner is older and of another version
-  logic [LAYERS-1:0]             after_owner;  // buffer free or owned by an older tag
-  logic [LAYERS-1:0]             after_owners;  // ahead of the owners of both buffers
+  logic [LAYERS-1:0]             after_owner;  // buffer free, or owned by a tag it may take
+  logic [LAYERS-1:0]             lone_owner;  // owner unconfirmed, of another tag, not joined
+  logic [LAYERS-1:0]             after_owners;  // newer than the owners of both buffers
   logic [LAYERS-1:0][LAYERS-1:0] same_tag;  // [i][j]: header j has the tag of header i
-  logic [LAYERS-1:0][LAYERS-1:0] after_tag;  // [i][j]: header j is ahead of header i
+  logic [LAYERS-1:0][LAYERS-1:0] after_tag;  // [i][j]: header j is newer than header i
 
   always_comb begin
+    owner_t owner;
+    logic   kept;
     for (int j = 0; j < LAYERS; j++) begin
       parity[j] = hdr_tag[j][0];
-      older_version[j] = earlier_q[j][parity[j]] &&
-          (owner_q[parity[j]].rec.version != layer_version_q[j]);
-      same_owner[j] = owner_q[parity[j]].owned && (owner_q[parity[j]].rec.tag == hdr_tag[j]) &&
-          !owner_q[parity[j]].joined[j] && !older_version[j];
-      after_owner[j] = !owner_q[parity[j]].owned ||
-          ahead_of(hdr_tag[j], owner_q[parity[j]].rec.tag);
-      after_owners[j] = (!owner_q[0].owned || ahead_of(hdr_tag[j], owner_q[0].rec.tag)) &&
-          (!owner_q[1].owned || ahead_of(hdr_tag[j], owner_q[1].rec.tag));
+      owner = owner_q[parity[j]];
+      older_version[j] = earlier_q[j][parity[j]] && (owner.rec.version != layer_version_q[j]);
+      same_owner[j] = owner.owned && (owner.rec.tag == hdr_tag[j]) && !owner.joined[j] &&
+          !older_version[j];
+      kept = owner.joined[j] && (&owner.closed) && in_use_q[parity[j]];
+      after_owner[j] = !owner.owned || ahead_of(hdr_tag[j], owner.rec.tag) ||
+          (newer_than(owner.rec.tag, hdr_tag[j]) && !kept);
+      lone_owner[j] = owner.unconfirmed && (owner.rec.tag != hdr_tag[j]) && !owner.joined[j];
+      after_owners[j] = (!owner_q[0].owned || newer_than(owner_q[0].rec.tag, hdr_tag[j])) &&
+          (!owner_q[1].owned || newer_than(owner_q[1].rec.tag, hdr_tag[j]));
       for (int i = 0; i < LAYERS; i++) begin
         same_tag[i][j]  = (hdr_tag[i] == hdr_tag[j]);
-        after_tag[i][j] = ahead_of(hdr_tag[j], hdr_tag[i]);
+        after_tag[i][j] = newer_than(hdr_tag[i], hdr_tag[j]);
       end
     end
   end
@@ -217,7 +242,10 @@ module lst_evseq
   // HEADER RESOLUTION
   // Headers are taken in layer order. A header compares with the last
   // header that took its buffer this cycle, or else with the registered
-  // owner, so the chain carries single bits only.
+  // owner, so the chain carries single bits only. An owner stays
+  // unconfirmed through the cycle until another layer joins it, and a
+  // header of another tag from any other layer takes it, whatever the
+  // distance of the tags.
   // While the head waits for a layer, the last place in the queue is kept
   // for a header that takes the head's buffer. Without it, a full queue
   // would refuse the only header that can cut the head, and nothing would
@@ -241,27 +269,37 @@ module lst_evseq
     logic              empty;
     logic              reserved;
     logic              kept_buf;
+    logic [LAYERS-1:0] joined_now;
     logic              joinable;
     logic              takeable;
+    logic              lone;
     logic              fits;
-    took      = '0;
-    room_left = room;
-    empty     = (count_q == COUNT_W'(start));
-    reserved  = head_open;
-    kept_buf  = next_buf;
-    taken     = '0;
+    took       = '0;
+    joined_now = '0;
+    room_left  = room;
+    empty      = (count_q == COUNT_W'(start));
+    reserved   = head_open;
+    kept_buf   = next_buf;
+    taken      = '0;
     for (int j = 0; j < LAYERS; j++) begin
       joinable = same_owner[j];
       takeable = after_owner[j];
+      lone     = lone_owner[j];
       for (int i = 0; i < j; i++) begin
-        if (took[i] && (parity[i] == parity[j])) begin
-          joinable = same_tag[i][j];
-          takeable = after_tag[i][j];
+        if (parity[i] == parity[j]) begin
+          if (took[i]) begin
+            joinable = same_tag[i][j];
+            takeable = after_tag[i][j];
+            lone     = hdr_first[i] && !same_tag[i][j];
+          end else if (joined_now[i]) begin
+            lone = 1'b0;
+          end
         end
       end
       fits          = (reserved && (parity[j] != kept_buf)) ? room_left[1] : room_left[0];
       join_owner[j] = hdr_valid[j] && joinable;
-      took[j]       = hdr_valid[j] && takeable && fits;
+      joined_now[j] = join_owner[j];
+      took[j]       = hdr_valid[j] && (takeable || lone) && fits;
       if (took[j]) begin
         room_left = room_left >> 1;
         if (empty) begin
@@ -281,6 +319,7 @@ module lst_evseq
   assign hdr_grant = take | join_owner;
 
   // NEW OWNERS
+  logic   [       1:0]             unconfirmed_next;
   logic   [       1:0]             taken_buf;
   tag_t   [       1:0]             new_tag;
   logic   [       1:0][LAYERS-1:0] joined_next;
@@ -289,17 +328,20 @@ module lst_evseq
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      taken_buf[b]   = 1'b0;
-      new_tag[b]     = owner_q[b].rec.tag;
-      joined_next[b] = owner_q[b].joined;
+      taken_buf[b]        = 1'b0;
+      new_tag[b]          = owner_q[b].rec.tag;
+      joined_next[b]      = owner_q[b].joined;
+      unconfirmed_next[b] = owner_q[b].unconfirmed;
       for (int j = 0; j < LAYERS; j++) begin
         if (parity[j] == 1'(b)) begin
           if (take[j]) begin
-            taken_buf[b]   = 1'b1;
-            new_tag[b]     = hdr_tag[j];
-            joined_next[b] = LAYERS'(1) << j;
+            taken_buf[b]        = 1'b1;
+            new_tag[b]          = hdr_tag[j];
+            joined_next[b]      = LAYERS'(1) << j;
+            unconfirmed_next[b] = hdr_first[j];
           end else if (join_owner[j]) begin
-            joined_next[b][j] = 1'b1;
+            joined_next[b][j]   = 1'b1;
+            unconfirmed_next[b] = 1'b0;
           end
         end
       end
@@ -353,14 +395,16 @@ module lst_evseq
   always_comb begin
     // buffers
     for (int b = 0; b < 2; b++) begin
-      owner_d[b]        = owner_q[b];
-      owner_d[b].rec    = rec_closed[b];
-      owner_d[b].closed = owner_q[b].closed | close_hit[b];
-      owner_d[b].joined = joined_next[b];
-      in_use_d[b]       = in_use_q[b] && !vacated[b];
+      owner_d[b]             = owner_q[b];
+      owner_d[b].rec         = rec_closed[b];
+      owner_d[b].closed      = owner_q[b].closed | close_hit[b];
+      owner_d[b].joined      = joined_next[b];
+      owner_d[b].unconfirmed = unconfirmed_next[b];
+      in_use_d[b]            = in_use_q[b] && !vacated[b];
       if (taken_buf[b]) begin
         owner_d[b]             = '0;
         owner_d[b].owned       = 1'b1;
+        owner_d[b].unconfirmed = unconfirmed_next[b];
         owner_d[b].joined      = joined_next[b];
         owner_d[b].rec.tag     = new_tag[b];
         owner_d[b].rec.version = new_version;
@@ -470,7 +514,7 @@ module lst_evseq
   assign proc_valid = busy_q;
   assign proc_buf = busy_buf_q;
   // A lost event lets one link open a later tag before the commit and the
-  // others open the lost tag after it. Binding only to tags ahead of both
+  // others open the lost tag after it. Binding only to tags newer than both
   // owners keeps the lost tag on the old version, so no link meets an old
   // version after a new one.
   assign commit_bind = commit_pending && (take != '0) && ((take & ~after_owners) == '0);
@@ -481,14 +525,20 @@ module lst_evseq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [1:0][COUNT_W-1:0] live_entries;
-  logic [1:0]              version_ahead;  // owner b has the newer version
-  logic [1:0]              tag_ahead;  // owner b has the newer tag
+  logic [       1:0][COUNT_W-1:0] live_entries;
+  logic [       1:0]              version_ahead;  // owner b has the newer version
+  logic [       1:0]              joined_one;
+  logic [LAYERS-1:0]              old_header;  // 1 to TAG_OLD behind its registered owner
+  logic [LAYERS-1:0]              ahead_header;  // 1 to 127 ahead of it
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       version_ahead[b] = version_ahead_of(owner_q[b].rec.version, owner_q[1-b].rec.version);
-      tag_ahead[b] = ahead_of(owner_q[b].rec.tag, owner_q[1-b].rec.tag);
+      joined_one[b] = $onehot(owner_q[b].joined);
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      old_header[j]   = old_for(owner_q[parity[j]].rec.tag, hdr_tag[j]);
+      ahead_header[j] = ahead_of(hdr_tag[j], owner_q[parity[j]].rec.tag);
     end
   end
 
@@ -537,9 +587,13 @@ module lst_evseq
     a_closed_joined :
     assert property (@(posedge clk) disable iff (!rst_n)
       (owner_q[b].closed & ~owner_q[b].joined) == '0);
+    // Of two events in flight, the one with the newer version was opened last
     a_version_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-      in_use_q[0] && in_use_q[1] && version_ahead[b] |-> tag_ahead[b]);
+      in_use_q[0] && in_use_q[1] && version_ahead[b] |-> latest_q == (2'b01 << b));
+    a_unconfirmed_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q[b].unconfirmed |-> owner_q[b].owned && joined_one[b]);
   end
 
   // A layer never joins an event older than its last one on another version
@@ -557,6 +611,16 @@ module lst_evseq
     a_header_close_bad :
     assert property (@(posedge clk) disable iff (!rst_n)
       hdr_valid[j] && evt_valid[j] |-> evt[j].kind == ING_ABORT);
+    // A tag up to TAG_OLD behind a confirmed owner never reopens it, and a
+    // layer that joined a filled event in use is granted only a tag ahead
+    a_old_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_grant[j] && !taken_before[parity[j]][j] && owner_q[parity[j]].owned
+        && !owner_q[parity[j]].unconfirmed |-> !old_header[j]);
+    a_kept_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_grant[j] && !taken_before[parity[j]][j] && owner_q[parity[j]].joined[j]
+        && (&owner_q[parity[j]].closed) && in_use_q[parity[j]] |-> ahead_header[j]);
   end
   a_latest_owned :
   assert property (@(posedge clk) disable iff (!rst_n)

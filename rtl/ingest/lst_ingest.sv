@@ -27,6 +27,7 @@ module lst_ingest
     // header judged by the event sequencer in the same cycle
     output logic hdr_valid,
     output tag_t hdr_tag,
+    output logic hdr_first,  // the layer has accepted no header since reset
     input  logic hdr_grant,
 
     // store fill
@@ -105,9 +106,12 @@ module lst_ingest
   assign in_tag = s_tdata[IN_TAG_LSB+:TAG_W];
   assign is_header = word_valid && (word_type == WORD_HEADER);
   assign jump_from_last = within_jump(in_tag, last_tag);
-  assign pass_kept = !seen_header || jump_from_last || (reject_valid && (in_tag == reject_next));
+  // Only the first header a layer receives after reset passes freely. Until
+  // the layer accepts one, a later header passes only by resynchronization.
+  assign pass_kept = (seen_header ? jump_from_last : !reject_valid) ||
+      (reject_valid && (in_tag == reject_next));
   assign pass_accepted = within_jump(in_tag, tag);
-  assign pass_rejected = !seen_header || jump_from_last || (in_tag == tag_t'(tag + 1'b1));
+  assign pass_rejected = (seen_header && jump_from_last) || (in_tag == tag_t'(tag + 1'b1));
 
   // CLOSE CHECK
   // Made like the tag check, so that a close leaves from flops in the cycle
@@ -157,8 +161,9 @@ module lst_ingest
   end
 
   assign hdr_valid = is_header && tag_pass;
-  assign hdr_tag   = tag;
-  assign accept    = hdr_valid && hdr_grant;
+  assign hdr_tag = tag;
+  assign hdr_first = !seen_header;
+  assign accept = hdr_valid && hdr_grant;
 
   // CLOSE
   assign evt_valid = word_valid && close_word;
@@ -195,18 +200,18 @@ module lst_ingest
   );
 
   // WORD HANDLING
-  logic         event_open_d;
-  tag_t         open_tag_d;
-  cnt_t         hit_total_d;
-  logic         truncated_d;
-  logic         seen_header_d;
-  tag_t         last_tag_d;
-  logic         reject_valid_d;
-  tag_t         reject_tag_d;
-  logic         fill_d;
-  logic         clear_d;
-  logic         window_drop_d;
-  logic         frame_drop_d;
+  logic event_open_d;
+  tag_t open_tag_d;
+  cnt_t hit_total_d;
+  logic truncated_d;
+  logic seen_header_d;
+  tag_t last_tag_d;
+  logic reject_valid_d;
+  tag_t reject_tag_d;
+  logic fill_d;
+  logic clear_d;
+  logic window_drop_d;
+  logic frame_drop_d;
 
   always_comb begin
     event_open_d   = event_open;
@@ -368,8 +373,15 @@ module lst_ingest
   ));
   a_no_open_evt :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> evt.kind != ING_OPEN);
-  // The close made as the word was registered is the one the framing state
-  // gives for it now
+  // The tag check and the close made as the word was registered are the
+  // ones that the framing state gives for it now
+  logic tag_free;
+
+  assign tag_free = seen_header ? within_jump(tag, last_tag) : !reject_valid;
+
+  a_tag_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid == (is_header && (tag_free || (reject_valid && (tag == reject_next)))));
   a_close_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     evt_valid == (word_valid && event_open && ((word_type != WORD_HIT) || (tag != open_tag))));

@@ -198,6 +198,11 @@ package lst_pkg;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [VER_W-1:0] ver_t;
   typedef logic [MINHIT_DROP_W-1:0] drop_count_t;
+
+  // A header 1 to TAG_OLD tags behind the tag owning its buffer is refused
+  // as old. That is twice the events the block holds at once (four waiting,
+  // one processing and three in duplicate removal).
+  localparam int unsigned TAG_OLD = 16;
   typedef logic [ITEM_W-1:0] item_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [PAR_W-1:0] par_t;

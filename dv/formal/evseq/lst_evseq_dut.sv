@@ -50,6 +50,7 @@ module lst_evseq_dut
 
   logic [LAYERS-1:0] hdr_valid;
   tag_t [LAYERS-1:0] hdr_tag;
+  logic [LAYERS-1:0] hdr_first;
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_layer
     lst_ingest #(
@@ -69,6 +70,7 @@ module lst_evseq_dut
         .buf_version       (buf_version),
         .hdr_valid         (hdr_valid[j]),
         .hdr_tag           (hdr_tag[j]),
+        .hdr_first         (hdr_first[j]),
         .hdr_grant         (hdr_grant[j]),
         .fill_valid        (fill_valid[j]),
         .fill              (fill[j]),
@@ -88,6 +90,7 @@ module lst_evseq_dut
       .rst_n         (rst_n),
       .hdr_valid     (hdr_valid),
       .hdr_tag       (hdr_tag),
+      .hdr_first     (hdr_first),
       .hdr_grant     (hdr_grant),
       .evt_valid     (evt_valid),
       .evt           (evt),

@@ -87,10 +87,26 @@ module lst_evseq_fv
   end
 
   // FILL AND PROCESS BUFFERS APART
+  // The store writes each fill into its hit RAM a cycle later, in its write
+  // stage, which must miss the processing buffer as well.
+  logic [LAYERS-1:0] stage_valid;
+  logic [LAYERS-1:0] stage_buf;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      stage_buf   <= '0;
+    end else begin
+      stage_valid <= fill_valid;
+      for (int j = 0; j < LAYERS; j++) stage_buf[j] <= fill[j].buf_sel;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int j = 0; j < LAYERS; j++) begin
         assert (!(fill_valid[j] && proc_valid && (fill[j].buf_sel == proc_buf)));
+        assert (!(stage_valid[j] && proc_valid && (stage_buf[j] == proc_buf)));
         assert (!(clear_valid[j] && proc_valid && (clear_buf[j] == proc_buf)));
       end
     end

@@ -11,7 +11,7 @@ prep -top lst_evseq_version_fv
 # The sequencer takes free headers and events, as from any ingest units, so
 # the harness's own units are cut off and drop out of the model
 flatten
-cutpoint -noscopeinfo w:u_harness.u_dut.hdr_valid w:u_harness.u_dut.hdr_tag w:u_harness.u_dut.evt_valid w:u_harness.u_dut.evt
+cutpoint -noscopeinfo w:u_harness.u_dut.hdr_valid w:u_harness.u_dut.hdr_tag w:u_harness.u_dut.hdr_first w:u_harness.u_dut.evt_valid w:u_harness.u_dut.evt
 opt_clean
 
 [files]

@@ -112,6 +112,10 @@ module tb_evseq;
     a_clear_not_proc :
     assert property (@(posedge clk) disable iff (!rst_n)
       !(clear_valid[j] && proc_valid && (clear_buf[j] == proc_buf)));
+    // The store writes a fill into its hit RAM a cycle later
+    a_stage_not_proc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(fill_valid[j]) && proc_valid |-> $past(fill[j].buf_sel) != proc_buf);
   end
 
   // BEHAVIORAL MODEL
@@ -993,6 +997,26 @@ module tb_evseq;
     end
   endtask
 
+  // The closing layer's last kept hit comes right before its trailer, with
+  // the engines idle, so the event starts as early as it can after the
+  // store writes that hit
+  task automatic test_full_layer();
+    clear_observed();
+    for (int j = 0; j < LAYERS; j++) add_event(j, 30, (j == 0) ? 128 : 4);
+    drain();
+    for (int j = 0; j < LAYERS; j++) add_event(j, 31, (j == 1) ? 129 : 4);
+    drain();
+    expect_order('{30, 31}, "full layer");
+    expect_start(30, 0, 0, "full layer");
+    expect_start(31, 0, 0, "full layer");
+    if (find_start(30) >= 0 && find_start(31) >= 0) begin
+      check(started[find_start(30)].hits[0] == 128 && started[find_start(30)].layer_trunc == '0 &&
+              started[find_start(31)].hits[1] == 128 &&
+              started[find_start(31)].layer_trunc == 6'b000010,
+            "full layer: hit counts and truncated bits");
+    end
+  endtask
+
   task automatic test_framing();
     clear_observed();
     // words outside any event on layer 1, then an invalid word inside event 8
@@ -1787,6 +1811,10 @@ module tb_evseq;
     end
     if ($test$plusargs("silent_link")) begin
       test_silent_link();
+      finish_test();
+    end
+    if ($test$plusargs("full_layer")) begin
+      test_full_layer();
       finish_test();
     end
     if ($test$plusargs("reorder")) begin
