@@ -445,12 +445,16 @@ def expected_counters(model, notes=None):
     if cuts_known:
         counters["TOT_CUT"] = sum(1 for r in results if r.cut)
     no_cut = cuts_known and not any(r.cut for r in results)
-    if no_cut:
+
+    # A cut the model is sure of falls before the event starts, so the event
+    # keeps its own layers' flags and no work of the engines
+    if cuts_known:
         counters["TOT_TRUNCATED"] = sum(
             1 for r, full in zip(results, out_full)
             if r.cand_full or r.item_trunc or any(r.event.truncated) or full)
-    if not no_cut:
-        notes["TOT_TRUNCATED"] = "the run has cut events, whose flags depend on where the cut fell"
+    else:
+        notes["TOT_TRUNCATED"] = ("the run has events that may be cut while they run, whose "
+                                  "flags depend on where the cut fell")
     if not (no_cut and not any(r.cand_full for r in results)):
         for name in ("TOT_CHI_DROPS", "TOT_MINHIT_DROPS", "TOT_SEEDS_A", "TOT_SEEDS_B"):
             notes[name] = ("the run has cut events or a full candidate buffer, so the work done "
