@@ -1387,6 +1387,55 @@ def case_header_race(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+# WORDS BY LINK AND CYCLE
+
+LISTED_WORDS = {"header": header_word, "trailer": trailer_word, "invalid": invalid_word}
+
+
+def listed_words(spec):
+    """Words of one list entry: [type, tag] for a header, trailer or invalid
+    word, [hit, tag, phi, z] for a hit, [hits, tag, count, phi] for count
+    hits in one strip, and null for an idle cycle."""
+    if spec is None:
+        return [None]
+    kind, tag = spec[0], spec[1]
+    if kind == "hit":
+        return [hit_word(tag, spec[2], spec[3])]
+    if kind == "hits":
+        return [hit_word(tag, spec[3], 0)] * spec[2]
+    return [LISTED_WORDS[kind](tag)]
+
+
+def case_words_by_cycle(case, rng):
+    """Words placed by link and cycle. Each entry of `links` sends one word a
+    cycle from cycle `at` on each of its layers: an event of the straight
+    example (its header, the layer's hits and, unless `trailer` is false,
+    its trailer) or the listed words."""
+    tables = straight_tables()
+    basic = [[(27, 0), (4, 0)], [(3, 0)], [(30, 0), (8, 0)], [], [], []]
+    words = []
+    taken = set()
+    for entry in case["links"]:
+        for layer in (link - 1 for link in entry["layers"]):
+            if "event" in entry:
+                tag = entry["event"]
+                row = [header_word(tag)] + [hit_word(tag, p, z) for p, z in basic[layer]]
+                if entry.get("trailer", True):
+                    row.append(trailer_word(tag))
+            else:
+                row = [w for spec in entry["words"] for w in listed_words(spec)]
+            for n, word in enumerate(row):
+                if word is None:
+                    continue
+                cycle = entry["at"] + n
+                if (cycle, layer) in taken:
+                    raise ValueError(f"case {case['name']}: two words on layer {layer + 1} "
+                                     f"in cycle {cycle}")
+                taken.add((cycle, layer))
+                words.append((cycle, layer, word, None))
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
 # COUNTER UPDATES AGAINST READS AND CLEARS
 
 def case_counter_clear(case, rng):
@@ -1599,6 +1648,7 @@ KINDS = {
     "commit_reorder": case_commit_reorder,
     "commit_idle": case_commit_idle,
     "header_race": case_header_race,
+    "words_by_cycle": case_words_by_cycle,
     "counter_clear": case_counter_clear,
     "seed_duplicates": case_seed_duplicates,
     "way_cut": case_way_cut,
@@ -1849,12 +1899,67 @@ def facts_bound(case, model, build, trailers):
     return facts
 
 
+def layer_list(bits):
+    return [layer + 1 for layer in range(LAYERS) if (bits >> layer) & 1]
+
+
+def facts_words_by_cycle(case, model, build, trailers):
+    """The outcome the case states: the flags, per-layer bits and track count
+    of the listed events in the model's words and, in a run, in the observed
+    trailers, the headers the model accepts or refuses, and the model's
+    totals, which the run compares with the counters read."""
+    import lst_model
+    facts = []
+    results = {r.event.tag: r for r in model["results"] if not r.stalled}
+    for entry in case.get("expect", []):
+        tag = entry["tag"]
+        result = results.get(tag)
+        if result is None:
+            facts.append((False, f"event {tag}: the model puts it out nowhere"))
+            continue
+        words = result.words()
+        header = words[0]
+        shown = {"malformed": (header >> 44) & 1, "cut": (header >> 43) & 1,
+                 "truncated_layers": layer_list(header >> 37),
+                 "malformed_layers": layer_list(header >> 31),
+                 "tracks": (words[-1] >> 45) & 0xFF}
+        wanted = {name: entry[name] for name in shown if name in entry}
+        facts.append((all(shown[name] == value for name, value in wanted.items()),
+                      f"event {tag}: the model gives "
+                      + ", ".join(f"{name} {shown[name]}" for name in wanted)
+                      + ", expected " + ", ".join(f"{name} {value}"
+                                                  for name, value in wanted.items())))
+        if trailers is not None:
+            trailer = trailers.get(tag)
+            wanted = {name: entry[name] for name in ("malformed", "cut", "tracks") if name in entry}
+            if "truncated_layers" in entry:
+                wanted["truncated"] = int(bool(entry["truncated_layers"]))
+            observed = {name: trailer[name] for name in wanted} if trailer else None
+            facts.append((observed == wanted,
+                          f"event {tag}: observed trailer {observed if observed else 'missing'}, "
+                          f"expected {wanted}"))
+    accepts = model["ingest"]["accepts"]
+    for entry in case.get("headers", []):
+        layer, cycle, tag = entry["layer"], entry["cycle"], entry["tag"]
+        accepted = any(at == cycle and other == layer - 1 and owner.tag == tag
+                       for at, other, owner in accepts)
+        facts.append((accepted == entry["accepted"],
+                      f"header of {tag} on layer {layer} in cycle {cycle}: the model "
+                      f"{'accepts' if accepted else 'refuses'} it"))
+    counters = lst_model.expected_counters(model, {})
+    for name, value in sorted(case.get("counters", {}).items()):
+        facts.append((counters.get(name) == value,
+                      f"counter {name}: the model gives {counters.get(name)}, expected {value}"))
+    return facts
+
+
 FACTS = {
     "bound": facts_bound,
     "commit_shift": facts_commit_shift,
     "seed_duplicates": facts_seed_duplicates,
     "way_cut": facts_way_cut,
     "item_limit": facts_item_limit,
+    "words_by_cycle": facts_words_by_cycle,
 }
 
 
