@@ -1574,6 +1574,51 @@ def case_bound(case, rng):
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 
+# EVENTS BY LINK FOR THE BUFFER RULES
+
+SEQUENCE_PAD = 150      # first bin of the padding hits, read by no road or window
+
+
+def sequence_entries(case):
+    """The schedule with every repeated entry spread out: an entry with
+    `count` stands for that many events of consecutive tags (mod 256), one
+    every `every` cycles."""
+    entries = []
+    for entry in case["schedule"]:
+        for k in range(entry.get("count", 1)):
+            entries.append(dict(entry, tag=(entry["tag"] + k) % 256,
+                                at=entry["at"] + k * entry.get("every", 0)))
+    return entries
+
+
+def sequence_layers(entry, case, n):
+    """Hits of a light or heavy event, with `pad` hits ahead of them on the
+    links named there, in bins that no road or window reads, and `extra`
+    hits after them that repeat the bin of the link's last hit with another
+    z."""
+    layers = [list(hits) for hits in bound_layers(entry.get("kind", "light"), case, n)]
+    for link, count in entry.get("pad", {}).items():
+        layers[int(link) - 1][:0] = [(SEQUENCE_PAD + m, 0) for m in range(count)]
+    for link, count in entry.get("extra", {}).items():
+        phi, z = layers[int(link) - 1][-1]
+        layers[int(link) - 1] += [(phi, z + 1 + m) for m in range(count)]
+    return layers
+
+
+def case_sequence(case, rng):
+    """Events of the completion-bound tables on a schedule, each sent on the
+    links it lists (all by default) with its headers in cycle `at`, one hit
+    a cycle after them and then the trailer. A link that lags, returns
+    after an outage or sends a stray tag is written as entries of its own."""
+    tables = bound_tables(case)
+    words = []
+    for n, entry in enumerate(sequence_entries(case)):
+        layers = sequence_layers(entry, case, n)
+        for link in entry.get("links", range(1, LAYERS + 1)):
+            words += link_words(entry["tag"], link - 1, layers[link - 1], entry["at"])
+    return stimulus(tables, lst_gen.program_ops(tables, None), words)
+
+
 KINDS = {
     "straight_example": case_straight_example,
     "curved": case_curved,
@@ -1606,6 +1651,7 @@ KINDS = {
     "malformed": case_malformed,
     "commit_shift": case_commit_shift,
     "bound": case_bound,
+    "sequence": case_sequence,
 }
 
 
@@ -1849,12 +1895,130 @@ def facts_bound(case, model, build, trailers):
     return facts
 
 
+def outcome_list(case):
+    """The expected output as (tag, flags) in order, from entries such as
+    "37", "40 cut" or "14-30 cut" (a range of tags, mod 256)."""
+    events = []
+    for text in case["out"]:
+        tags, *flags = text.split()
+        first, _, last = tags.partition("-")
+        first = int(first)
+        last = int(last) if last else first
+        for k in range((last - first) % 256 + 1):
+            events.append(((first + k) % 256, frozenset(flags)))
+    return events
+
+
+def outcome_text(events):
+    return ", ".join(" ".join([str(tag)] + sorted(flags)) for tag, flags in events)
+
+
+def result_flags(result):
+    flags = {"cut"} if result.cut else set()
+    if result.event.malformed:
+        flags.add("malformed")
+    if any(result.event.truncated):
+        flags.add("truncated")
+    return frozenset(flags)
+
+
+def trailer_flags(trailer):
+    return frozenset(name for name in ("cut", "malformed", "truncated") if trailer[name])
+
+
+def facts_sequence(case, model, build, trailers):
+    """The model puts out exactly the events of `out`, in that order and
+    with those flags, and in a run the last trailer of every tag agrees.
+    Each header listed in `refused` or `taken` (on its tag's first entry
+    for the link, or in cycle `at`) is judged so, and the owner of its
+    buffer at the time is shown."""
+    expected = outcome_list(case)
+    results = [r for r in model["results"] if not r.stalled]
+    modelled = [(r.event.tag, result_flags(r)) for r in results]
+    facts = [(modelled == expected,
+              f"the model puts out {len(modelled)} events: {outcome_text(modelled)}"
+              + ("" if modelled == expected else f"; expected {outcome_text(expected)}"))]
+    if trailers is not None:
+        last = dict(expected)
+        wrong = [tag for tag, flags in last.items()
+                 if tag not in trailers or trailer_flags(trailers[tag]) != flags]
+        extra = sorted(set(trailers) - set(last))
+        facts.append((not wrong and not extra,
+                      f"observed trailers of {len(trailers)} tags, wrong or missing "
+                      f"{tag_text(wrong)}, not expected {tag_text(extra)}"))
+
+    entries = sequence_entries(case)
+    facts += padded_facts(entries, results, build)
+
+    accepts = model["ingest"]["accepts"]
+    for verdict in ("refused", "taken"):
+        for header in case.get(verdict, []):
+            tag, link = header["tag"], header["link"]
+            at = header.get("at", next(e["at"] for e in entries if e["tag"] == tag
+                                       and link in e.get("links", range(1, LAYERS + 1))))
+            taken = any(cycle == at and layer == link - 1 for cycle, layer, _ in accepts)
+            owners = [e for e in model["events"] if e.tag % 2 == tag % 2 and e.first_header < at]
+            owner = owners[-1] if owners else None
+            if owner is None:
+                state = "its buffer free"
+            else:
+                ahead = (tag - owner.tag) % 256
+                place = ("the tag of" if ahead == 0 else f"{ahead} ahead of" if ahead < 128
+                         else f"{256 - ahead} behind")
+                filled = ("not filled" if owner.fill_cycle is None
+                          else f"filled in cycle {owner.fill_cycle}")
+                state = f"{place} its buffer's owner {owner.tag}, {filled}"
+            facts.append((taken == (verdict == "taken"),
+                          f"header of {tag} on layer {link} in cycle {at}: "
+                          f"{'taken' if taken else 'refused'}, {state}"))
+    return facts
+
+
+def padded_facts(entries, results, build):
+    """A padded link stores 128 hits, the last of them the event's own hit,
+    and the event's tracks change without that hit, so a hit stored too late
+    for the engines shows in the output."""
+    facts = []
+
+    def keys(tracks):
+        return [(t["engine"], t["seed"], t["road"], tuple(t["ids"])) for t in tracks]
+
+    for entry in entries:
+        result = next((r for r in results if r.event.tag == entry["tag"]), None)
+        for link, count in entry.get("pad", {}).items():
+            if result is None:
+                facts.append((False, f"event {entry['tag']} is not in the output"))
+                continue
+            layer = int(link) - 1
+            hits = result.event.hits[layer]
+            event = copy.copy(result.event)
+            event.hits = list(event.hits)
+            event.hits[layer] = hits[:-1]
+            runs = [lst_core.run_engine(event, result.tables, engine, build) for engine in (0, 1)]
+            tracks = lst_core.select_tracks((runs[0][0], runs[1][0]),
+                                            tuple(st["seeds"] for _, st in runs),
+                                            result.tables["dup_n"], build)
+            last = hits[-1][0] if hits else None
+            changed = keys(tracks) != keys(result.tracks)
+            facts.append((len(hits) == lst_core.HITS_MAX and changed
+                          and last not in range(SEQUENCE_PAD, SEQUENCE_PAD + count),
+                          f"event {entry['tag']}: layer {link} stores {len(hits)} hits, the last "
+                          f"at phi {last}, and without it the event's {len(result.tracks)} "
+                          f"tracks {'change' if changed else 'stay'} ({len(tracks)} left)"))
+    return facts
+
+
+def tag_text(tags):
+    return ", ".join(str(tag) for tag in tags) if tags else "none"
+
+
 FACTS = {
     "bound": facts_bound,
     "commit_shift": facts_commit_shift,
     "seed_duplicates": facts_seed_duplicates,
     "way_cut": facts_way_cut,
     "item_limit": facts_item_limit,
+    "sequence": facts_sequence,
 }
 
 
