@@ -569,6 +569,7 @@ def check_completion(hits, observed, trailers, build, ready_high, tally):
     checked = after = uncut = apart = 0
     least = None
     outcomes = {}
+    earlier = {}
     for n, words in enumerate(observed):
         tag = (words[0] >> 53) & 0xFF
         trailer = trailers[n]
@@ -579,6 +580,15 @@ def check_completion(hits, observed, trailers, build, ready_high, tally):
         # behind count
         since = max([c for t in range(tag - 128, tag - 2) for c in delivered.get(t % 256, [])
                      if c < trailer], default=-1)
+
+        # A tag already out in this stretch is a stale one, which the output
+        # does not follow with t + 1 and t + 2, so it has no bound
+        repeated = earlier.get(tag, -1) > since
+        earlier[tag] = trailer
+        if repeated:
+            apart += 1
+            outcomes[tag] = {"outcome": "apart"}
+            continue
         taken = [c for c in delivered.get((tag + 2) % 256, []) if since < c < trailer]
         if not taken:
             uncut += 1
