@@ -6,6 +6,8 @@ module tb_evseq;
   localparam int unsigned QUEUE_DEPTH = 4;  // events waiting to start
   localparam int DEDUP_EVENTS = 3;  // started events the output stage holds before emission
   localparam int WATCHDOG = 200_000;
+  localparam int OLD_TAGS = 16;  // tags this far behind an owner are old
+  localparam int DRAIN_LIMIT = 20_000;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -126,6 +128,7 @@ module tb_evseq;
     bit   [LAYERS-1:0] trunc;
     cnt_t [LAYERS-1:0] hits    = '0;  // layers that never close report 0
     int                opened_at;  // model step of the first header
+    bit                first;  // opened by a layer with no header accepted since reset
 
     function lst_evctx_t context_of();
       lst_evctx_t c;
@@ -148,6 +151,7 @@ module tb_evseq;
     int                        layer_hits                                                  [LAYERS];
     bit                        layer_trunc                                                 [LAYERS];
     bit                        layer_seen                                                  [LAYERS];
+    bit                        layer_received                                              [LAYERS];
     tag_t                      layer_last                                                  [LAYERS];
     bit                        layer_rej_valid                                             [LAYERS];
     tag_t                      layer_rej_tag                                               [LAYERS];
@@ -199,6 +203,9 @@ module tb_evseq;
     event_c                    opened                                                      [     $];
     bit                        behind_owner;  // an event opened this cycle is not ahead of an owner
     bit                        owned_before                                                [     2];
+    event_c                    owner_start                                                 [     2];
+    bit                        filled_start                                                [     2];
+    bit                        in_use_start                                                [     2];
     tag_t                      owner_tag_before                                            [     2];
     bit                        idle_before;  // nothing in flight at the start of the cycle
     int                        now;  // model steps since the start of the run
@@ -214,6 +221,7 @@ module tb_evseq;
         layer_hits[j]      = 0;
         layer_trunc[j]     = 0;
         layer_seen[j]      = 0;
+        layer_received[j]  = 0;
         layer_last[j]      = '0;
         layer_rej_valid[j] = 0;
         layer_rej_tag[j]   = '0;
@@ -255,11 +263,20 @@ module tb_evseq;
       return 0;
     endfunction
 
+    // Ahead of the owning tag, or more than OLD_TAGS behind it
+    function bit newer(tag_t t, tag_t owning);
+      tag_t behind = owning - t;
+      return t != owning && !(behind >= 1 && int'(behind) <= OLD_TAGS);
+    endfunction
+
+    function bit unconfirmed(event_c e);
+      return e.first && $countones(e.joined) == 1;
+    endfunction
+
     // Buffer check of a header that passed the tag check
     function bit judge(int j, tag_t t);
       event_c e = owner[t[0]];
       event_c last = layer_event[j];
-      tag_t   ahead;
       int     waiting;
       if (e != null && e.tag == t) begin
         if (e.joined[j]) return 0;
@@ -272,9 +289,16 @@ module tb_evseq;
         e.joined[j] = 1;
         return 1;
       end
-      if (e != null) begin
-        ahead = t - e.tag;
-        if (ahead[TAG_W-1]) return 0;
+      // An unconfirmed owner is taken by any other layer at any distance.
+      // Otherwise an old tag is refused, and so is a far one whose layer
+      // joined the owner while it was filled and in use at the cycle start.
+      if (e != null && !(unconfirmed(e) && !e.joined[j])) begin
+        tag_t behind = e.tag - t;
+        if (!newer(t, e.tag)) return 0;
+        if (int'(behind) > OLD_TAGS && int'(behind) <= 128 && e == owner_start[t[0]] &&
+            e.joined[j] && filled_start[t[0]] && in_use_start[t[0]]) begin
+          return 0;
+        end
       end
       waiting = order.size() - int'(start_due);
       if (waiting >= QUEUE_DEPTH) return 0;
@@ -302,36 +326,41 @@ module tb_evseq;
       e.buf_sel      = t[0];
       e.joined[j]    = 1;
       e.opened_at    = now;
+      e.first        = !layer_seen[j];
       owner[t[0]]    = e;
       order.push_back(e);
       opened.push_back(e);
       for (int b = 0; b < 2; b++) begin
-        ahead = t - owner_tag_before[b];
-        if (owned_before[b] && (ahead == '0 || ahead[TAG_W-1])) behind_owner = 1;
+        if (owned_before[b] && !newer(t, owner_tag_before[b])) behind_owner = 1;
       end
       exp_take = 1;
       return 1;
     endfunction
 
-    function lst_ing_evt_t close_record(lst_ing_evt_e kind, int j);
-      lst_ing_evt_t r;
-      r.kind      = kind;
-      r.tag       = layer_tag[j];
-      r.hits      = cnt_t'(layer_hits[j]);
-      r.truncated = layer_trunc[j];
-      return r;
+    // A close counts for the owner of its buffer at this point of the
+    // cycle, so a header of a lower layer that took the buffer first wins.
+    function void close_layer(int j, lst_ing_evt_e kind);
+      event_c e = owner[layer_tag[j][0]];
+      exp_evt_valid[j]     = 1;
+      exp_evt[j].kind      = kind;
+      exp_evt[j].tag       = layer_tag[j];
+      exp_evt[j].hits      = cnt_t'(layer_hits[j]);
+      exp_evt[j].truncated = layer_trunc[j];
+      layer_open[j]        = 0;
+      if (e != null && e.tag == layer_tag[j] && e.joined[j] && !e.closed[j]) begin
+        e.closed[j] = 1;
+        e.bad[j]    = (kind == ING_ABORT);
+        e.trunc[j]  = layer_trunc[j];
+        e.hits[j]   = cnt_t'(layer_hits[j]);
+      end
     endfunction
 
     function void step();
-      lst_ing_evt_t              closes     [LAYERS];
-      bit                        close_valid[LAYERS];
-      bit           [LAYERS-1:0] switched;
-      event_c                    head;
-      bit                        go;
+      bit     [LAYERS-1:0] switched;
+      event_c              head;
+      bit                  go;
 
       for (int j = 0; j < LAYERS; j++) begin
-        close_valid[j]     = exp_evt_valid[j];
-        closes[j]          = exp_evt[j];
         exp_fill_valid[j]  = 0;
         exp_clear_valid[j] = 0;
         exp_evt_valid[j]   = 0;
@@ -354,24 +383,16 @@ module tb_evseq;
           (head.cut || all_closed(head));
 
       start_due = go;
+      for (int b = 0; b < 2; b++) begin
+        owner_start[b]  = owner[b];
+        filled_start[b] = owner[b] != null && all_closed(owner[b]);
+        in_use_start[b] = owner[b] != null && (waiting_now(owner[b]) || owner[b] == running);
+      end
       begin
         event_c next = go ? ((order.size() > 1) ? order[1] : null) : head;
         no_head = next == null;
         reserved = next != null && !next.cut && !all_closed(next);
         reserved_buf = (next != null) ? next.buf_sel : 1'b0;
-      end
-
-      // closes of the previous cycle
-      for (int j = 0; j < LAYERS; j++) begin
-        if (close_valid[j]) begin
-          event_c e = owner[closes[j].tag[0]];
-          if (e != null && e.tag == closes[j].tag && e.joined[j] && !e.closed[j]) begin
-            e.closed[j] = 1;
-            e.bad[j]    = (closes[j].kind == ING_ABORT);
-            e.trunc[j]  = closes[j].truncated;
-            e.hits[j]   = closes[j].hits;
-          end
-        end
       end
 
       // engine and output releases (the event keeps owning its buffer)
@@ -387,7 +408,7 @@ module tb_evseq;
         owner_tag_before[b] = (owner[b] != null) ? owner[b].tag : '0;
       end
 
-      // words, layer by layer
+      // words in layer order, a header after its own layer's close
       for (int j = 0; j < LAYERS; j++) begin
         lst_word_e kind;
         tag_t      t;
@@ -403,14 +424,11 @@ module tb_evseq;
         phi  = in_word[j][15:0];
         case (kind)
           WORD_HEADER: begin
-            if (layer_open[j]) begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j]       = close_record(ING_ABORT, j);
-              layer_open[j]    = 0;
-            end
+            if (layer_open[j]) close_layer(j, ING_ABORT);
             d = t - layer_last[j];
-            pass = !layer_seen[j] || (d >= 1 && d <= 4) ||
+            pass = !layer_received[j] || (layer_seen[j] && d >= 1 && d <= 4) ||
                 (layer_rej_valid[j] && t == tag_t'(layer_rej_tag[j] + 8'd1));
+            layer_received[j] = 1;
             if (pass && judge(j, t)) begin
               exp_grant[j]       = 1;
               layer_open[j]      = 1;
@@ -433,9 +451,7 @@ module tb_evseq;
             if (!layer_open[j]) begin
               exp_frame_drop[j] = 1;
             end else if (t != layer_tag[j]) begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j]       = close_record(ING_ABORT, j);
-              layer_open[j]    = 0;
+              close_layer(j, ING_ABORT);
             end else begin
               scaled = (int'(phi) - int'(layer_tab[j].phi_low)) >>> layer_tab[j].shift;
               if (phi < layer_tab[j].phi_low || phi > layer_tab[j].phi_high ||
@@ -458,19 +474,12 @@ module tb_evseq;
             if (!layer_open[j]) begin
               exp_frame_drop[j] = 1;
             end else begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j] = close_record((t == layer_tag[j]) ? ING_CLOSE : ING_ABORT, j);
-              layer_open[j] = 0;
+              close_layer(j, (t == layer_tag[j]) ? ING_CLOSE : ING_ABORT);
             end
           end
           default: begin
-            if (layer_open[j]) begin
-              exp_evt_valid[j] = 1;
-              exp_evt[j]       = close_record(ING_ABORT, j);
-              layer_open[j]    = 0;
-            end else begin
-              exp_frame_drop[j] = 1;
-            end
+            if (layer_open[j]) close_layer(j, ING_ABORT);
+            else exp_frame_drop[j] = 1;
           end
         endcase
       end
@@ -521,12 +530,13 @@ module tb_evseq;
   int failed = 0;
   int cycle = 0;
 
-  function void check(bit ok, string what);
+  // Outcome checks print past the first 40 failures of a run
+  function void check(bit ok, string what, bit outcome = 0);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      if (failed <= 40) $display("FAIL cycle %0d: %s", cycle, what);
+      if (failed <= 40 || outcome) $display("FAIL cycle %0d: %s", cycle, what);
     end
   endfunction
 
@@ -565,6 +575,8 @@ module tb_evseq;
   int bind_total;
   int held_total;  // cycles in which a pending commit did not bind to an opened event
   lst_fill_t layer_fills[LAYERS][$];
+  int link_headers[LAYERS];  // header words taken on each link
+  lst_ing_evt_t close_expected[LAYERS][$];
   int header_total = 0;  // header words taken from the links
   int accept_total = 0;
   int refused_headers = 0;  // header words offered in reset
@@ -645,18 +657,6 @@ module tb_evseq;
               (!clear_valid[j] || clear_buf[j] == model.exp_clear_buf[j]),
             $sformatf(
             "layer %0d clear %0b, expected %0b", j + 1, clear_valid[j], model.exp_clear_valid[j]));
-      end
-      if (evt_valid[j] || model.exp_evt_valid[j]) begin
-        check(
-            evt_valid[j] == model.exp_evt_valid[j] && (!evt_valid[j] || evt[j] == model.exp_evt[j]),
-            $sformatf(
-            "layer %0d close %0b %p, expected %0b %p",
-            j + 1,
-            evt_valid[j],
-            evt[j],
-            model.exp_evt_valid[j],
-            model.exp_evt[j]
-            ));
       end
       if (window_drop[j] || model.exp_window_drop[j] || frame_drop[j] || model.exp_frame_drop[j]) begin
         check(
@@ -774,6 +774,7 @@ module tb_evseq;
               ));
       end
       header_total += int'(taken);
+      link_headers[j] += int'(taken);
       accept_total += int'(hdr_accept[j]);
       refused_headers += int'(!rst_n && s_tvalid[j] && (s_tdata[j][63:62] == 2'(WORD_HEADER)));
     end
@@ -803,8 +804,13 @@ module tb_evseq;
       end
       bind_total += int'(commit_bind);
       held_total += int'(model.in_pending && model.exp_take && !model.exp_bind);
+      for (int j = 0; j < LAYERS; j++) begin
+        if (model.exp_evt_valid[j]) close_expected[j].push_back(model.exp_evt[j]);
+      end
+      check_closes();
     end else begin
       model.reset();
+      for (int j = 0; j < LAYERS; j++) close_expected[j].delete();
     end
     for (int j = 0; j < LAYERS; j++) begin
       model.in_valid[j] = s_tvalid[j] && rst_n;
@@ -812,18 +818,46 @@ module tb_evseq;
     end
   endtask
 
+  // The specification does not time a close between ingest and the
+  // sequencer, so closes are compared in order on each layer only.
+  function automatic void check_closes();
+    for (int j = 0; j < LAYERS; j++) begin
+      if (!evt_valid[j]) continue;
+      if (close_expected[j].size() == 0) begin
+        check(0, $sformatf("layer %0d close %p, none expected", j + 1, evt[j]));
+      end else begin
+        lst_ing_evt_t want = close_expected[j].pop_front();
+        check(evt[j] == want, $sformatf("layer %0d close %p, expected %p", j + 1, evt[j], want));
+      end
+    end
+  endfunction
+
+  function automatic void check_no_close_due();
+    for (int j = 0; j < LAYERS; j++) begin
+      if (close_expected[j].size() != 0) begin
+        check(0, $sformatf("layer %0d close %p never seen", j + 1, close_expected[j][0]));
+        close_expected[j].delete();
+      end
+    end
+  endfunction
+
   task automatic run(int cycles);
     repeat (cycles) tick();
   endtask
 
   // Run until the links are empty and the sequencer has been idle a while
+  // Gives up after DRAIN_LIMIT cycles, so that the outcome checks still run
   task automatic drain(int settle = 60);
     int quiet = 0;
+    int waited = 0;
     while (!links_empty()) tick();
-    while (quiet < settle) begin
+    while (quiet < settle && waited < DRAIN_LIMIT) begin
       tick();
+      waited++;
       quiet = (idle && !commit_pending) ? quiet + 1 : 0;
     end
+    check(quiet >= settle, "drain: the sequencer never became idle", 1);
+    check_no_close_due();
     align_links();
   endtask
 
@@ -872,6 +906,7 @@ module tb_evseq;
       window_total[j] = 0;
       frame_total[j]  = 0;
       clear_total[j]  = 0;
+      link_headers[j] = 0;
     end
   endfunction
 
@@ -884,7 +919,7 @@ module tb_evseq;
   // Scenario check of one started event
   function automatic void expect_start(tag_t tag, bit malformed, bit cut, string what);
     int i = find_start(tag);
-    check(i >= 0, $sformatf("%s: event %0d started", what, tag));
+    check(i >= 0, $sformatf("%s: event %0d started", what, tag), 1);
     if (i >= 0) begin
       check(started[i].malformed == malformed && started[i].cut == cut, $sformatf(
             "%s: event %0d malformed %0b cut %0b, expected %0b %0b",
@@ -894,14 +929,16 @@ module tb_evseq;
             started[i].cut,
             malformed,
             cut
-            ));
+            ), 1);
     end
   endfunction
 
   function automatic void expect_order(tag_t tags[$], string what);
-    bit ok = (started.size() == tags.size());
+    bit   ok = (started.size() == tags.size());
+    tag_t seen[$];
     for (int i = 0; ok && i < tags.size(); i++) ok = (started[i].tag == tags[i]);
-    check(ok, $sformatf("%s: start order %p, expected %p", what, started, tags));
+    foreach (started[n]) seen.push_back(started[n].tag);
+    check(ok, $sformatf("%s: start order %p, expected %p", what, seen, tags), 1);
   endfunction
 
   task automatic release_engines();
@@ -934,6 +971,7 @@ module tb_evseq;
   endtask
 
   task automatic finish_test();
+    check_no_close_due();
     $display("%0d cycles, %0d headers taken, %0d header words offered in reset", cycle,
              header_total, refused_headers);
     check(header_total > 0 && accept_total == header_total && refused_headers > 0,
@@ -1679,6 +1717,367 @@ module tb_evseq;
           "stale owner: framing drops %0d %0d", frame_total[1], frame_total[2]));
   endtask
 
+  // Flags, per-layer bits and hit counts of one started event, by its
+  // place in the start order where a tag starts twice
+  function automatic void expect_context(tag_t tag, bit cut, logic [LAYERS-1:0] bad,
+                                         logic [LAYERS-1:0] trunc, cnt_t [LAYERS-1:0] hits,
+                                         string what, int place = -1);
+    int i = (place < 0) ? find_start(tag) : place;
+    check(i >= 0 && i < started.size() && started[i].tag == tag, $sformatf(
+          "%s: event %0d started", what, tag), 1);
+    if (i < 0 || i >= started.size() || started[i].tag != tag) return;
+    check(
+        started[i].cut == cut && started[i].malformed == (bad != '0) &&
+          started[i].layer_bad == bad && started[i].layer_trunc == trunc && started[i].hits == hits,
+        $sformatf(
+        "%s: event %0d cut %0b malformed %0b bad %b truncated %b hits %h, expected %0b %0b %b %b %h",
+        what,
+        tag,
+        started[i].cut,
+        started[i].malformed,
+        started[i].layer_bad,
+        started[i].layer_trunc,
+        started[i].hits,
+        cut,
+        bad != '0,
+        bad,
+        trunc,
+        hits
+        ), 1);
+  endfunction
+
+  // Refused headers and framing drops of one link
+  function automatic void expect_link(int j, int refused, int drops, string what);
+    int seen = link_headers[j] - clear_total[j];
+    check(seen == refused && frame_total[j] == drops, $sformatf(
+          "%s: layer %0d refused %0d headers and dropped %0d words, expected %0d and %0d",
+          what,
+          j + 1,
+          seen,
+          frame_total[j],
+          refused,
+          drops
+          ), 1);
+  endfunction
+
+  function automatic cnt_t [LAYERS-1:0] hits_all(int n);
+    return {LAYERS{cnt_t'(n)}};
+  endfunction
+
+  // First headers out of reset with one corrupted tag: 219 on layer 2
+  // (variant 0), 108 on layer 2 (1) or 108 on layer 1 (2) in place of 100.
+  // Any other layer takes an owner that only its opener joined, and the
+  // corrupted layer refuses 101 by the tag check and comes back with 102.
+  task automatic test_first_tag(int variant);
+    int    base;
+    int    bad_layer = (variant == 2) ? 0 : 1;
+    tag_t  bad_tag = (variant == 0) ? 219 : 108;
+    string what = $sformatf("first tag %0d", variant);
+    rst_n      = 1'b0;
+    commit_req = 1'b0;
+    for (int j = 0; j < LAYERS; j++) link_queue[j].delete();
+    clear_stubs();
+    run(3);
+    clear_observed();
+    release_reset = 1;
+    for (int j = 0; j < LAYERS; j++) begin
+      link_time[j] = cycle + 1;
+      push(j, make_word(WORD_HEADER, (j == bad_layer) ? bad_tag : 100));
+    end
+    settle_links(10);
+    default_tables();
+    for (int j = 0; j < LAYERS; j++) begin
+      push(j, make_word(WORD_TRAILER, (j == bad_layer) ? bad_tag : 100));
+    end
+    align_links(20);
+    base = link_time[0];
+    for (int k = 101; k <= 112; k++) add_all(tag_t'(k), 1 + k % 2, base + 300 * (k - 101));
+    drain();
+
+    // before 101
+    case (variant)
+      0: begin
+        expect_order('{100, 219, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 111, 112}, what);
+        expect_context(100, 1, '0, '0, hits_all(0), what, 0);
+        expect_context(219, 1, '0, '0, hits_all(0), what, 1);
+      end
+      1: begin
+        expect_order('{100, 108, 100, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 111, 112},
+                     what);
+        expect_context(100, 1, '0, '0, hits_all(0), what, 0);
+        expect_context(108, 1, '0, '0, hits_all(0), what, 1);
+        expect_context(100, 1, '0, '0, hits_all(0), what, 2);
+      end
+      default: begin
+        expect_order('{108, 100, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 111, 112}, what);
+        expect_context(108, 1, '0, '0, hits_all(0), what, 0);
+        expect_context(100, 1, '0, '0, hits_all(0), what, 1);
+      end
+    endcase
+
+    // 101 misses the corrupted layer, then every event is whole
+    begin
+      cnt_t [LAYERS-1:0] hits = hits_all(2);
+      hits[bad_layer] = 0;
+      expect_context(101, 1, '0, '0, hits, what);
+    end
+    for (int k = 102; k <= 112; k++) begin
+      expect_context(tag_t'(k), 0, '0, '0, hits_all(1 + k % 2), what);
+    end
+    if (find_start(101) >= 0) begin
+      check(started[0].version == 0 && started[find_start(101)].version == 1, $sformatf(
+            "%s: the commit binds to 101", what), 1);
+    end
+    for (int j = 0; j < LAYERS; j++) begin
+      expect_link(j, (j == bad_layer) ? 1 : 0, (j == bad_layer) ? 4 : 0, what);
+    end
+  endtask
+
+  // Layer 6 sends each event two tags late, so the owner of its buffer is
+  // always newer and it accepts no header. Its corrupted header 116 fails
+  // the tag check, and every other event is cut at tag + 2.
+  task automatic test_lagging_link();
+    int base;
+    int drops = 0;
+    clear_observed();
+    base = cycle + 10;
+    for (int k = 10; k <= 27; k++) begin
+      int at = base + 300 * (k - 10);
+      for (int j = 0; j < LAYERS - 1; j++) add_event(j, tag_t'(k), 1 + k % 2, at);
+      if (k >= 12) begin
+        int late = k - 2;
+        push(5, make_word(WORD_HEADER, (late == 14) ? 116 : tag_t'(late)), at);
+        for (int i = 0; i < 1 + late % 2; i++) begin
+          push(5, make_word(WORD_HIT, tag_t'(late), inside_phi(i)));
+        end
+        push(5, make_word(WORD_TRAILER, tag_t'(late)));
+        drops += 3 + late % 2;
+      end
+    end
+    settle_links(200);
+    expect_order('{10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25},
+                 "lagging link");
+    for (int k = 10; k <= 25; k++) begin
+      cnt_t [LAYERS-1:0] hits = hits_all(1 + k % 2);
+      hits[5] = 0;
+      expect_context(tag_t'(k), 1, '0, '0, hits, "lagging link");
+    end
+    for (int j = 0; j < LAYERS - 1; j++) expect_link(j, 0, 0, "lagging link");
+    expect_link(5, 16, drops, "lagging link");
+  endtask
+
+  // Every link is silent while the source moves on by 130 tags. The first
+  // tag back fails the tag check and the next one takes its buffer from a
+  // long gone owner.
+  task automatic test_long_outage();
+    int base;
+    clear_observed();
+    base = cycle + 10;
+    for (int k = 0; k <= 5; k++) add_all(tag_t'(30 + k), 2, base + 216 * k);
+    for (int k = 136; k <= 147; k++) add_all(tag_t'(30 + k), 2, base + 216 * k);
+    drain();
+    expect_order('{30, 31, 32, 33, 34, 35, 167, 168, 169, 170, 171, 172, 173, 174, 175, 176, 177},
+                 "long outage");
+    for (int k = 0; k <= 147; k++) begin
+      if (k <= 5 || k >= 137) expect_context(tag_t'(30 + k), 0, '0, '0, hits_all(2), "long outage");
+    end
+    for (int j = 0; j < LAYERS; j++) expect_link(j, 1, 4, "long outage");
+  endtask
+
+  // Layer 1 leaves 40 open and loses 41. Its header of 42, sent with the
+  // others' in one cycle, closes 40 as malformed before taking its buffer.
+  task automatic test_malformed_take();
+    int                base;
+    cnt_t [LAYERS-1:0] hits;
+    clear_observed();
+    for (int j = 1; j < LAYERS; j++) add_event(j, 40, 2);
+    push(0, make_word(WORD_HEADER, 40));
+    for (int i = 0; i < 3; i++) push(0, make_word(WORD_HIT, 40, inside_phi(i)));
+    for (int j = 1; j < LAYERS; j++) add_event(j, 41, 2);
+    align_links(4);
+    base = link_time[0];
+    add_all(42, 2, base);
+    settle_links(20);
+    add_all(43, 2);
+    drain();
+    expect_order('{40, 41, 42, 43}, "malformed take");
+    hits = hits_all(2);
+    hits[0] = 3;
+    expect_context(40, 1, 6'b000001, '0, hits, "malformed take");
+    hits[0] = 0;
+    expect_context(41, 1, '0, '0, hits, "malformed take");
+    expect_context(42, 0, '0, '0, hits_all(2), "malformed take");
+    expect_context(43, 0, '0, '0, hits_all(2), "malformed take");
+    for (int j = 0; j < LAYERS; j++) expect_link(j, 0, 0, "malformed take");
+  endtask
+
+  // In one cycle layer 1's header of 51 closes its open 50 and joins 51,
+  // and layer 2's header of 52 takes the buffer of 50
+  task automatic test_malformed_join();
+    int base;
+    clear_observed();
+    for (int j = 1; j < LAYERS; j++) begin
+      add_event(j, 50, 2);
+      add_event(j, 51, 2);
+    end
+    push(0, make_word(WORD_HEADER, 50));
+    for (int i = 0; i < 2; i++) push(0, make_word(WORD_HIT, 50, inside_phi(i)));
+    align_links(4);
+    base = link_time[0];
+    add_event(0, 51, 2, base);
+    add_event(1, 52, 2, base);
+    settle_links(10);
+    for (int j = 0; j < LAYERS; j++) if (j != 1) add_event(j, 52, 2);
+    drain();
+    expect_order('{50, 51, 52}, "malformed join");
+    expect_context(50, 1, 6'b000001, '0, hits_all(2), "malformed join");
+    expect_context(51, 0, '0, '0, hits_all(2), "malformed join");
+    expect_context(52, 0, '0, '0, hits_all(2), "malformed join");
+    for (int j = 0; j < LAYERS; j++) expect_link(j, 0, 0, "malformed join");
+  endtask
+
+  // Layer 1 closes 60 in the cycle in which layer 2's header of 62 takes
+  // its buffer: with a hit of another tag (kind 0), an invalid word (1) or
+  // its trailer after 129 hits (2)
+  task automatic test_close_take(int kind);
+    int                base;
+    int                sent = (kind == 2) ? 129 : 3;
+    cnt_t [LAYERS-1:0] hits;
+    string             what = $sformatf("close take %0d", kind);
+    clear_observed();
+    for (int j = 1; j < LAYERS; j++) begin
+      add_event(j, 60, 2);
+      add_event(j, 61, 2);
+    end
+    push(0, make_word(WORD_HEADER, 60));
+    for (int i = 0; i < sent; i++) push(0, make_word(WORD_HIT, 60, inside_phi(i)));
+    align_links(2);
+    base = link_time[0];
+    case (kind)
+      0: push(0, make_word(WORD_HIT, 65, inside_phi(0)), base);
+      1: push(0, make_word(WORD_INVALID, 60), base);
+      default: push(0, make_word(WORD_TRAILER, 60), base);
+    endcase
+    add_event(1, 62, 2, base);
+    settle_links(10);
+    add_event(0, 61, 2);
+    settle_links(10);
+    for (int j = 0; j < LAYERS; j++) if (j != 1) add_event(j, 62, 2);
+    drain();
+    expect_order('{60, 61, 62}, what);
+    hits = hits_all(2);
+    hits[0] = (kind == 2) ? 128 : 3;
+    expect_context(60, 1, (kind == 2) ? 6'b000000 : 6'b000001, (kind == 2) ? 6'b000001 : 6'b000000,
+                   hits, what);
+    expect_context(61, 0, '0, '0, hits_all(2), what);
+    expect_context(62, 0, '0, '0, hits_all(2), what);
+    for (int j = 0; j < LAYERS; j++) expect_link(j, 0, 0, what);
+  endtask
+
+  // Event 10 waits for layer 6 with two events behind it, and layer 1's
+  // header of 15 would open a fourth. Layer 6's trailer fills 10 in cycle F
+  // and the header comes in F + delay, so it is refused for a delay of 0
+  // only. Events 16 to 18 then clear what is left.
+  task automatic test_fourth_place(int delay);
+    int    a;
+    int    f;
+    string what = $sformatf("fourth place %0d", delay);
+    clear_observed();
+    align_links(4);
+    a = link_time[0];
+    f = a + 30;
+    for (int j = 0; j < LAYERS; j++) push(j, make_word(WORD_HEADER, 10), a);
+    for (int j = 0; j < LAYERS - 1; j++) push(j, make_word(WORD_TRAILER, 10), a + 2);
+    push(0, make_word(WORD_HEADER, 11), a + 5);
+    push(0, make_word(WORD_TRAILER, 11), a + 6);
+    push(1, make_word(WORD_HEADER, 13), a + 7);
+    push(1, make_word(WORD_TRAILER, 13), a + 8);
+    push(5, make_word(WORD_TRAILER, 10), f);
+    push(0, make_word(WORD_HEADER, 15), f + delay);
+    push(0, make_word(WORD_TRAILER, 15), f + delay + 1);
+    settle_links(40);
+    check(clear_total[0] == ((delay == 0) ? 2 : 3), $sformatf(
+          "%s: layer 1 accepted %0d headers", what, clear_total[0]), 1);
+    for (int k = 16; k <= 18; k++) begin
+      add_all(tag_t'(k), 1);
+      align_links(10);
+    end
+    drain();
+    if (delay == 0) expect_order('{10, 11, 13, 16, 17, 18}, what);
+    else expect_order('{10, 11, 13, 15, 16, 17, 18}, what);
+    expect_context(10, 0, '0, '0, hits_all(0), what);
+    expect_context(11, 1, '0, '0, hits_all(0), what);
+    expect_context(13, 1, '0, '0, hits_all(0), what);
+    if (delay != 0) expect_context(15, 1, '0, '0, hits_all(0), what);
+    begin
+      cnt_t [LAYERS-1:0] hits = '0;
+      hits[0] = 1;
+      hits[1] = 1;
+      expect_context(16, 1, '0, '0, hits, what);
+    end
+    expect_context(17, 0, '0, '0, hits_all(1), what);
+    expect_context(18, 0, '0, '0, hits_all(1), what);
+    expect_link(0, (delay == 0) ? 1 : 0, (delay == 0) ? 2 : 0, what);
+    expect_link(1, 0, 0, what);
+    for (int j = 2; j < LAYERS; j++) expect_link(j, 1, 3, what);
+  endtask
+
+  // Layer 3 sends 40 and 41 in place of 60 while 59, which it joined, is
+  // filled. With 59 still processing (left clear) 41 is refused as far
+  // behind it, and only 60 is lost. Once 59 has left (left set) 41 takes
+  // its buffer, 60 and 61 are lost, and 41 goes out cut.
+  task automatic test_far_owner(bit left);
+    cnt_t [LAYERS-1:0] hits;
+    string             what = left ? "far owner left" : "far owner in use";
+    clear_observed();
+    engine_hold = !left;
+    add_all(59, 2);
+    settle_links(30);
+    check(proc_valid == !left, $sformatf("%s: 59 processing %0b", what, proc_valid), 1);
+    for (int j = 0; j < LAYERS; j++) if (j != 2) add_event(j, 60, 2);
+    push(2, make_word(WORD_HEADER, 40));
+    add_event(2, 41, 2);
+    settle_links(20);
+    check(clear_total[2] == (left ? 2 : 1), $sformatf(
+          "%s: layer 3 accepted %0d headers", what, clear_total[2]), 1);
+    release_engines();
+    settle_links(40);
+    for (int k = 61; k <= 63; k++) begin
+      add_all(tag_t'(k), 2);
+      align_links(10);
+    end
+    drain();
+    hits = hits_all(2);
+    hits[2] = 0;
+    expect_context(59, 0, '0, '0, hits_all(2), what);
+    expect_context(60, 1, '0, '0, hits, what);
+    if (left) begin
+      expect_order('{59, 60, 41, 61, 62, 63}, what);
+      expect_context(61, 1, '0, '0, hits, what);
+      hits    = '0;
+      hits[2] = 2;
+      expect_context(41, 1, '0, '0, hits, what);
+    end else begin
+      expect_order('{59, 60, 61, 62, 63}, what);
+      expect_context(61, 0, '0, '0, hits_all(2), what);
+    end
+    expect_context(62, 0, '0, '0, hits_all(2), what);
+    expect_context(63, 0, '0, '0, hits_all(2), what);
+    for (int j = 0; j < LAYERS; j++) expect_link(j, (j == 2) ? 2 : 0, (j == 2) ? 5 : 0, what);
+  endtask
+
+  // Trailers right after the 128th or the 129th hit with the engines idle,
+  // so the event starts as early as the rules allow
+  task automatic test_early_start(int sent);
+    string what = $sformatf("early start %0d", sent);
+    clear_observed();
+    add_all(70, sent);
+    drain();
+    expect_order('{70}, what);
+    expect_context(70, 0, '0, (sent > 128) ? '1 : '0, hits_all(128), what);
+    for (int j = 0; j < LAYERS; j++) expect_link(j, 0, 0, what);
+  endtask
+
   // Random streams with lost, spoiled, repeated and corrupted events
   // With reorder set, now and then one link loses an event and sends the
   // next one early, the other links' headers come 20 cycles late, and a
@@ -1799,6 +2198,50 @@ module tb_evseq;
     end
     if ($test$plusargs("silent_link")) begin
       test_silent_link();
+      finish_test();
+    end
+    if ($test$plusargs("first_tag")) begin
+      int variant;
+      if (!$value$plusargs("first_variant=%d", variant)) variant = 0;
+      test_first_tag(variant);
+      finish_test();
+    end
+    if ($test$plusargs("far_owner")) begin
+      test_far_owner($test$plusargs("far_left"));
+      finish_test();
+    end
+    if ($test$plusargs("early_start")) begin
+      int sent;
+      if (!$value$plusargs("early_hits=%d", sent)) sent = 128;
+      test_early_start(sent);
+      finish_test();
+    end
+    if ($test$plusargs("lagging_link")) begin
+      test_lagging_link();
+      finish_test();
+    end
+    if ($test$plusargs("long_outage")) begin
+      test_long_outage();
+      finish_test();
+    end
+    if ($test$plusargs("malformed_take")) begin
+      test_malformed_take();
+      finish_test();
+    end
+    if ($test$plusargs("malformed_join")) begin
+      test_malformed_join();
+      finish_test();
+    end
+    if ($test$plusargs("close_take")) begin
+      int kind;
+      if (!$value$plusargs("close_kind=%d", kind)) kind = 0;
+      test_close_take(kind);
+      finish_test();
+    end
+    if ($test$plusargs("fourth_place")) begin
+      int delay;
+      if (!$value$plusargs("fill_delay=%d", delay)) delay = 0;
+      test_fourth_place(delay);
       finish_test();
     end
     if ($test$plusargs("reorder")) begin
