@@ -195,6 +195,10 @@ module tb_evseq;
     bit                        reserved_buf;
     int                        reserve_refusals;  // headers refused for the kept place
     int                        version_refusals;  // headers refused for an older version
+    int                        old_refusals;  // headers 1 to OLD_TAGS behind the owner
+    int                        far_refusals;  // far headers against a filled owner in use
+    int                        far_takes;  // far headers past the buffer rule
+    int                        unconfirmed_takes;  // other tags past an owner no other layer joined
 
     // expected outputs of the cycle of the step
     bit           [LAYERS-1:0] exp_grant;
@@ -294,11 +298,20 @@ module tb_evseq;
       // joined the owner while it was filled and in use at the cycle start.
       if (e != null && !(unconfirmed(e) && !e.joined[j])) begin
         tag_t behind = e.tag - t;
-        if (!newer(t, e.tag)) return 0;
-        if (int'(behind) > OLD_TAGS && int'(behind) <= 128 && e == owner_start[t[0]] &&
-            e.joined[j] && filled_start[t[0]] && in_use_start[t[0]]) begin
+        if (!newer(t, e.tag)) begin
+          old_refusals++;
           return 0;
         end
+        if (int'(behind) > OLD_TAGS && int'(behind) <= 128) begin
+          if (e == owner_start[t[0]] && e.joined[j] && filled_start[t[0]] &&
+              in_use_start[t[0]]) begin
+            far_refusals++;
+            return 0;
+          end
+          far_takes++;
+        end
+      end else if (e != null) begin
+        unconfirmed_takes++;
       end
       waiting = order.size() - int'(start_due);
       if (waiting >= QUEUE_DEPTH) return 0;
@@ -896,6 +909,10 @@ module tb_evseq;
   function automatic void clear_observed();
     model.reserve_refusals = 0;
     model.version_refusals = 0;
+    model.old_refusals = 0;
+    model.far_refusals = 0;
+    model.far_takes = 0;
+    model.unconfirmed_takes = 0;
     started.delete();
     started_at.delete();
     cut_tags.delete();
@@ -1868,20 +1885,35 @@ module tb_evseq;
 
   // Every link is silent while the source moves on by 130 tags. The first
   // tag back fails the tag check and the next one takes its buffer from a
-  // long gone owner.
-  task automatic test_long_outage();
-    int base;
+  // long gone owner. With layer 6 silent throughout (silent set) the owners
+  // are never filled and still wait, and the returning tags cut them.
+  task automatic test_long_outage(bit silent);
+    int                base;
+    int                links = silent ? LAYERS - 1 : LAYERS;
+    cnt_t [LAYERS-1:0] hits = hits_all(2);
+    string             what = silent ? "long outage silent layer" : "long outage";
     clear_observed();
     base = cycle + 10;
-    for (int k = 0; k <= 5; k++) add_all(tag_t'(30 + k), 2, base + 216 * k);
-    for (int k = 136; k <= 147; k++) add_all(tag_t'(30 + k), 2, base + 216 * k);
-    drain();
-    expect_order('{30, 31, 32, 33, 34, 35, 167, 168, 169, 170, 171, 172, 173, 174, 175, 176, 177},
-                 "long outage");
     for (int k = 0; k <= 147; k++) begin
-      if (k <= 5 || k >= 137) expect_context(tag_t'(30 + k), 0, '0, '0, hits_all(2), "long outage");
+      if (k > 5 && k < 136) continue;
+      for (int j = 0; j < links; j++) add_event(j, tag_t'(30 + k), 2, base + 216 * k);
     end
-    for (int j = 0; j < LAYERS; j++) expect_link(j, 1, 4, "long outage");
+    if (silent) begin
+      hits[5] = 0;
+      settle_links(200);
+      expect_order('{30, 31, 32, 33, 34, 35, 167, 168, 169, 170, 171, 172, 173, 174, 175}, what);
+    end else begin
+      drain();
+      expect_order('{30, 31, 32, 33, 34, 35, 167, 168, 169, 170, 171, 172, 173, 174, 175, 176, 177},
+                   what);
+    end
+    for (int k = 0; k <= 147; k++) begin
+      if ((k <= 5 || k >= 137) && (!silent || k <= 145)) begin
+        expect_context(tag_t'(30 + k), silent, '0, '0, hits, what);
+      end
+    end
+    for (int j = 0; j < links; j++) expect_link(j, 1, 4, what);
+    if (silent) expect_link(5, 0, 0, what);
   endtask
 
   // Layer 1 leaves 40 open and loses 41. Its header of 42, sent with the
@@ -2081,8 +2113,10 @@ module tb_evseq;
   // Random streams with lost, spoiled, repeated and corrupted events
   // With reorder set, now and then one link loses an event and sends the
   // next one early, the other links' headers come 20 cycles late, and a
-  // commit is requested in between.
-  task automatic test_random(int seed, int events, bit reorder = 0);
+  // commit is requested in between. With far set, now and then one link
+  // sends two consecutive tags 17 to 76 behind or 20 to 120 ahead before
+  // its event.
+  task automatic test_random(int seed, int events, bit reorder = 0, bit far = 0);
     int   checks_before = passed + failed;
     tag_t tag;
     int   base;
@@ -2111,6 +2145,14 @@ module tb_evseq;
           continue;
         end
         if (mode < 3) continue;  // lost on this link
+        if (far && mode >= 12 && mode < 15) begin
+          tag_t jump = (mode == 14) ? tag + tag_t'(20 + $urandom_range(100)) :
+              tag - tag_t'(17 + $urandom_range(59));
+          push(j, make_word(WORD_HEADER, jump), at);
+          push(j, make_word(WORD_HEADER, jump + 1'b1));
+          push(j, make_word(WORD_HIT, jump + 1'b1, inside_phi(j)));
+          push(j, make_word(WORD_TRAILER, jump + 1'b1));
+        end
         if (mode < 5) htag = tag ^ tag_t'(1 << $urandom_range(7));
         push(j, make_word(WORD_HEADER, htag, phi_t'($urandom), z_t'($urandom), 26'($urandom)), at);
         for (int i = 0; i < hits; i++) begin
@@ -2151,9 +2193,10 @@ module tb_evseq;
     drain(300);
     engine_max = 0;
     emit_delay = 2;
-    $display("random seed %0d: %0d events started, %0d cut in processing, %0d commits bound, %0d held behind an opened event, %0d headers refused for the kept place, %0d for an older version, %0d checks",
+    $display("random seed %0d: %0d events started, %0d cut in processing, %0d commits bound, %0d held behind an opened event, %0d headers refused for the kept place, %0d for an older version, %0d as old, %0d as far, %0d far takes, %0d takes of an unconfirmed owner, %0d checks",
              seed, started.size(), cut_tags.size(), bind_total, held_total, model.reserve_refusals,
-             model.version_refusals, passed + failed - checks_before);
+             model.version_refusals, model.old_refusals, model.far_refusals, model.far_takes,
+             model.unconfirmed_takes, passed + failed - checks_before);
     check(started.size() > events / 2, "random: events started");
   endtask
 
@@ -2221,7 +2264,7 @@ module tb_evseq;
       finish_test();
     end
     if ($test$plusargs("long_outage")) begin
-      test_long_outage();
+      test_long_outage($test$plusargs("silent_layer"));
       finish_test();
     end
     if ($test$plusargs("malformed_take")) begin
@@ -2242,6 +2285,12 @@ module tb_evseq;
       int delay;
       if (!$value$plusargs("fill_delay=%d", delay)) delay = 0;
       test_fourth_place(delay);
+      finish_test();
+    end
+    if ($test$plusargs("far_tags")) begin
+      int seed;
+      if (!$value$plusargs("far_seed=%d", seed)) seed = 21;
+      test_random(seed, 400, 0, 1);
       finish_test();
     end
     if ($test$plusargs("reorder")) begin
