@@ -31,6 +31,19 @@ the last tag, headers of several layers in one cycle with a binding take,
 reset, malformed events ahead of a cut and a heavy event ahead of k, and
 found no fault in them.
 
+Faults found at the ports showed that an owner with a far-off tag (a
+corrupted first tag, or stale owners after a long outage) refused every
+header of its parity, and that a close in the cycle of a header reached the
+sequencer a cycle late. The new buffer rule (old, ahead and far tags), the
+tag check of a layer that has accepted no header, and closes in layer order
+in the cycle of their word were reviewed in the same way before the RTL
+changed. The first round gave R35 to R40, and the amended rules were
+reviewed again, giving R41 to R44. The second round also worked through
+skew between links at reset, a corrupted first tag on layers 1, 2 and 6, a
+mid-traffic reset, a lagging link at reset, the queue rules and commit
+binding with an unconfirmed owner, and repeated tags, and found no fault in
+them.
+
 The table keeps each fault that held, with its fix, the tests and runs that
 cover it and their status. Runs are named as ``make test`` prints them (a
 unit test by its folder under ``dv/unit``, a top-level run as
@@ -119,9 +132,8 @@ run and every proof task passed.
        same, and a full queue's head is cut or filled).
      - Passing in ``make test`` and ``make formal``. The first RTL freed a
        buffer when its event left, which the two stale runs found at
-       sign-off. Because a buffer now stays owned by its last tag, a link
-       back after an outage of more than 127 events can be refused for up
-       to about 128 event periods (spec/long-outage). The version rule of
+       sign-off. A buffer now stays owned by its last tag, and the
+       outcomes of far-off owning tags are R35 to R44. The version rule of
        a join is R29.
    * - R5. A commit applied at the processing start of k reached k-1's
        candidates still in the fitter and dedup. Ingest binning had no
@@ -658,3 +670,109 @@ run and every proof task passed.
      - ``make test``: csr (test_reset_in_row_read, shown failing on a copy
        whose busy is not reset).
      - Passing in ``make test``.
+   * - R35. All links aligned, event y-1 filled and processing. Layer 3
+       delivers headers y-20 and y-19 in place of y. y-19 passes by
+       resynchronization and, being more than 16 tags behind the owner,
+       would take the buffer and cut y-1 before y+1 begins.
+     - medium
+     - A far tag (17 to 128 behind) does not take an owner that its layer
+       joined, that is filled and whose event still uses the buffer, read
+       at the start of the cycle. y-19 is refused and only y is lost.
+     - ``make test``: top/far_refused and top_minimal/far_refused (the
+       header one cycle after the fill, the earliest at which the
+       registered state shows it), evseq/far_in_use.
+     - Passing in ``make test``.
+   * - R36. With the close a cycle earlier, the trailer right after the
+       128th or 129th hit fills the event a cycle earlier, and the engines
+       could read a buffer whose last store write is still in flight.
+     - medium
+     - The store writes its hit RAM a cycle after a fill, in port cycle
+       P+3 of the last hit, and processing starts in P+4 at the earliest,
+       so they never overlap. An assertion holds the write stage off the
+       processing buffer in the evseq bench and in the sequencer proof.
+     - ``make test``: evseq/trailer_128, evseq/trailer_129,
+       top/layer_128_start and top_minimal/layer_128_start (tracks that
+       need the last stored hit, and the truncated bit after 129 hits).
+       ``make formal``: evseq/evseq.
+     - Passing in ``make test`` and ``make formal``. The margin is zero
+       cycles.
+   * - R37. Out of reset, layer 2 sends 108 (a corrupted 100) after layer
+       1's 100. 108 is ahead, takes the buffer, and the true even tags 100
+       to 106 are old behind it, refused on every link and lost with no
+       output.
+     - medium
+     - An owner opened by a layer's first header since reset and joined
+       by no other layer is unconfirmed, and a header of another tag from
+       any other layer takes it. Out of reset, 100, 108 and 100 again go
+       out cut and 102 on is whole.
+     - ``make test``: top/corrupt_first_near and
+       top_minimal/corrupt_first_near (116 for 100), evseq/first_tag_near,
+       evseq/first_tag_layer1 (the corrupted tag on layer 1).
+     - Passing in ``make test``.
+   * - R38. The plan said that returning tags are refused after an outage
+       of 240 to 255 events for at most 16 events. Worked through, it is
+       237 to 254 events and at most 19 events, because the owners' own
+       tags are refused too.
+     - low
+     - The specification states 237 to 254 and 19 events (spec/tag-recovery).
+     - ``make test``: top/outage_edges and top_minimal/outage_edges
+       (outages of 237, 254 and 255 events, with 19, 2 and 1 returning
+       tags refused).
+     - Passing in ``make test`` (spec/tag-recovery).
+   * - R39. The plan put the limit of a lagging link at 16 events. It is
+       17, or 18 by the place of the header in the period, and from 19 the
+       link takes buffers with its stale tags.
+     - low
+     - The specification states the limits and the extra cut events
+       (spec/tag-recovery).
+     - ``make test``: top/lag_refused, top/lag_taken and the same runs of
+       top_minimal.
+     - Passing in ``make test`` (spec/tag-recovery).
+   * - R40. Far tags take from one another in turn, so one cycle can hold
+       two owner records of the same tag. A close matched by tag could
+       count for a record its layer never joined.
+     - low
+     - A close counts only for the owner that its layer joined, and only
+       if no lower layer's header took the buffer earlier in the cycle.
+     - ``make test``: top/corrupt_first_near and
+       top_minimal/corrupt_first_near (two records of 100 in one cycle),
+       evseq/first_tag_near, evseq/malformed_take, evseq/close_other_tag.
+     - Passing in ``make test``.
+   * - R41. Layer 6 silent, layers 1 to 5 send 0 to 5, stop for 130
+       periods and resume at 136. The owners 4 and 5 are unfilled and in
+       use, every live layer joined them, and the first amendment refused
+       every far header from a layer that joined its owner, for about 126
+       events.
+     - medium
+     - The far exception holds only while the owner is filled. 137 and
+       138 take and cut 5 and 4 at once.
+     - ``make test``: top/silent_layer_outage and
+       top_minimal/silent_layer_outage, evseq/long_outage_silent.
+     - Passing in ``make test``.
+   * - R42. The R35 burst after y-1 has left (light events) takes the
+       buffer: an extra cut event of y-19 goes out, and y and y+1 are
+       lost.
+     - low
+     - None. An 8-bit tag cannot tell the burst from a link back after an
+       outage. The specification states the outcome (spec/tag-recovery).
+     - ``make test``: top/far_taken and top_minimal/far_taken,
+       evseq/far_left.
+     - Passing in ``make test`` (spec/tag-recovery).
+   * - R43. The amendment did not say at which point of the cycle the
+       joined, filled and in-use state of the far exception is read.
+     - low
+     - It is the registered state at the start of the cycle, as for the
+       fourth-place rule.
+     - ``make test``: top/far_refused and top_minimal/far_refused,
+       evseq/far_in_use.
+     - Passing in ``make test``.
+   * - R44. A flipped bit turns layer j's header k into k+1, which passes
+       the tag check and takes the buffer of k-1, cutting it while it is
+       processed. k misses layer j and the k+1 event is malformed.
+     - low
+     - None. A lost header k followed by k+1 looks the same. The rule is
+       unchanged and the specification states the outcome
+       (spec/tag-recovery).
+     - No directed case.
+     - Not covered by a case. The outcome follows from the ahead rule,
+       which this change left as it was.
