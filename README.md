@@ -174,7 +174,8 @@ there still runs under `make test` but does not fail the target.
   passed, and macro Liberty views with one typical corner.
 - pnr/period: every layout above but the layer search's, and every
   synthesis, was run at 2.78 ns (359.7 MHz) and not yet at 2.7778 ns.
-- syn/full-size: both full-size syntheses were made on an earlier RTL.
+- syn/full-size: both full-size syntheses were made on an earlier RTL, before
+  the current lst_ingest and lst_evseq among other changes.
 - syn/netlist-default, syn/netlist-full-memory: both gate-level tops run at
   reduced sizes, the steps of the default build's stages need about 10 GB of
   free memory, and the whole target has not been run in one invocation.
