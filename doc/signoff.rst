@@ -1070,9 +1070,9 @@ timing blocks left out.
 Each step also runs alone as ``make netlist-<step> NETLIST_TOP=<top>``
 (steps ``synth``, ``rtl``, ``flat``, ``gate`` and ``xcheck``, tops
 ``netlist`` and ``netlist_full``). The figures below were taken that way,
-one step at a time, beside CI runs and a layout.
+one step at a time, beside CI runs and other syntheses.
 
-.. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST``
+.. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST``, on the current RTL
    :header-rows: 1
    :widths: 34 40 13 13
 
@@ -1081,25 +1081,25 @@ one step at a time, beside CI runs and a layout.
      - Wall time
      - Peak memory
    * - Synthesis, flow of ``syn/``, flat
-     - 538,342 cells, 8 fakeregfile_128x64 macros, 77,146.0 um2
-     - 22 min 14 s
-     - 2.2 GB
+     - 537,719 cells, 8 fakeregfile_128x64 macros
+     - 34 min 25 s
+     - 2.3 GB
    * - Case on the RTL, Verilator
      - 4,429 testbench checks and 48 model checks passed
-     - Verilator 9 s, compile 68 s, run 1.0 s
+     - Verilator 22 s, compile 164 s, run 2.1 s
      - 0.7 GB (compile)
    * - Cells replaced by their functions, Yosys
      - one module with the eight macro models
-     - read 65 s, flatten 109 s
-     - 4.5 GB (read)
+     - read 109 s, flatten 139 s
+     - 4.6 GB (read)
    * - Case on the netlist, Verilator
      - 4,429 testbench checks and 48 model checks passed
-     - Verilator 287 s, compile 205 s, run 40 s
-     - 5.3 GB (Verilator)
+     - Verilator 477 s, compile 733 s, run 231 s
+     - 5.5 GB (Verilator)
    * - Reset from X, Icarus 13
      - every control output known in cycles 1 to 4
-     - build 36 s, run 34 s
-     - 5.4 GB (build)
+     - build 130 s, run 146 s
+     - 5.6 GB (build)
 
 .. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST_FULL``
    :header-rows: 1
