@@ -31,7 +31,8 @@ limit (``make formal``).
      - store/store:read_shape, read_turn, read_r0 to read_r2b1 (11 tasks)
      - proved, unbounded (k-induction, smtbmc bitwuzla); read_turn rests on
        a checker bound into lst_rr_arb with two steps of induction
-   * - The fill buffer and the processing buffer are never the same, with
+   * - The fill buffer and the processing buffer are never the same, nor
+       is the buffer of the store's write stage a cycle after a fill, with
        free inputs on six links
      - evseq/evseq
      - proved, unbounded (abc pdr)
@@ -1109,27 +1110,32 @@ one step at a time, beside CI runs and other syntheses.
      - Result
      - Wall time
      - Peak memory
-   * - Synthesis, flow of ``syn/``, flat
-     - 833,680 cells, 8 fakeram7_64x256 and 8 fakeregfile_128x64 macros,
-       127,574.7 um2
-     - 69 min 41 s
-     - 3.4 GB
-   * - Case on the RTL, Verilator
+   * - Synthesis, flow of ``syn/``, flat, current RTL
+     - 833,902 cells, 8 fakeram7_64x256 and 8 fakeregfile_128x64 macros
+     - 92 min 36 s
+     - 3.5 GB
+   * - Case on the RTL, Verilator, current RTL
      - 4,261 testbench checks and 48 model checks passed
-     - Verilator 9 s, compile 2 s from the compiler cache, run 1.1 s
-     - 0.2 GB (Verilator)
-   * - Cells replaced by their functions, Yosys
+     - Verilator 19 s, compile 176 s, run 2.2 s
+     - 0.7 GB (compile)
+   * - Cells replaced by their functions, Yosys, current RTL
      - one module with the sixteen macro models
-     - read 88 s, flatten 184 s
-     - 6.9 GB (read)
-   * - Case on the netlist, Verilator
+     - read 229 s, flatten 255 s
+     - 7.0 GB (read)
+   * - Case on the netlist, Verilator, earlier RTL
      - 4,261 testbench checks and 48 model checks passed
      - Verilator 557 s, compile 311 s, run 108 s
      - 9.8 GB (Verilator)
-   * - Reset from X, Icarus 13
+   * - Reset from X, Icarus 13, earlier RTL
      - every control output known in cycles 1 to 4
      - build 55 s, run 51 s
      - 8.5 GB (build)
+
+The last two steps at ``CFG_NETLIST_FULL`` were run on the RTL before the
+current sequencing rules of lst_ingest and lst_evseq. On the current RTL
+they were stopped before they finished, to leave the machine to the timed
+CI run, so the netlist of the current RTL at this size has not been
+simulated.
 
 ``CFG_NETLIST`` keeps the stages of the minimal build at 64 bins, 8 roads, a
 32-bin window, 8 hits and 16 candidates, with two lanes, one projection way
