@@ -1170,27 +1170,29 @@ with nothing else running on the 8 cores.
      - Finished after
      - Contents
    * - ``make lint``
-     - 30 s
+     - 49 s
      - five builds
    * - ``make elab``
-     - 87 s
+     - 179 s
      - five builds
    * - ``make coverage``
-     - 1,337 s
+     - 2,810 s
      - the runs of ``make test``
    * - ``make test``
-     - 1,562 s
-     - 258 runs
+     - 3,273 s
+     - 317 runs
    * - ``make formal``
-     - 1,780 s
+     - 3,834 s
      - 37 tasks
    * - ``make mutants``
-     - 1,985 s
+     - 4,199 s
      - 73 rows
 
-make took 1,985 s, and the run used 13,000 CPU seconds of user time and
-990 of system time. The mutant rows took 4,223 CPU seconds to build, 241
-to run and 63 in eqy.
+make took 4,199 s, over the hour that a run may take (ci/time), and the run
+used 30,354 CPU seconds of user time and 1,399 of system time. The C++
+compile of the minimal build's top-level bench took 1,595 s of wall time,
+and the evseq bench, now 39 runs, took 997 s to build, 345 s of them in
+Verilator's conversion.
 
 make gets one job per core, and a Verilator build runs two compiles. Every
 simulation of ``make test`` holds one of ``SIM_SLOTS`` lock files in the

@@ -128,7 +128,7 @@ Verilog 13 for `make netlist-test`.
 | Unit layouts at `CFG_LAYOUT` | every net routed, 0 router DRC, no negative slack at WC and BC | not met, see the lines below | | `make pnr-unit-<unit>` |
 | Gate-level test | one top-level test on the netlist, every control output known after reset from X | at `CFG_NETLIST_FULL` (the default build's stages at reduced sizes, 833,902 cells) synthesis and the case on the RTL pass on the current RTL, and the netlist case and reset from X passed on the RTL before the current sequencing rules (syn/netlist-full-memory) | passes at `CFG_NETLIST` (this build's stages at reduced sizes) on the current RTL, each step run alone | `make netlist-test`, `make netlist-<step> NETLIST_TOP=<top>` |
 | Full-size synthesis at 360 MHz | no failing endpoint | not met: at 2.78 ns, not yet run at 2.7778 ns, 1,603,466 cells, +381.8 ps worst setup slack at WC, on an earlier RTL (syn/full-size) | not met: at 2.78 ns, not yet run at 2.7778 ns, 2,250,453 cells, +727.4 ps, on the same RTL | `make synth`, `make synth-unit-top_minimal` |
-| CI wall time on 8 cores | aimed at half an hour, at most an hour | make took 1,985 s (33 min) in the timed run on a clean clone, over the half hour (ci/time) | one run for both builds | `.ci/run` |
+| CI wall time on 8 cores | aimed at half an hour, at most an hour | not met: make took 4,199 s (70 min) in the timed run on a clean clone, over the hour (ci/time) | one run for both builds | `.ci/run` |
 
 The sample runs are sample_2000 (2,000 events at 48 hits per layer and 20
 tracks) and sample_2000_spread (the same events with every link spreading
@@ -199,8 +199,8 @@ there still runs under `make test` but does not fail the target.
 - dv/weak-checks, rtl/hier-asserts: checks that stay weaker than they read.
 - rtl/long-files: every RTL file is under the split rule, but the prediction
   formula and the saturation helpers are still written once per unit.
-- ci/time: the timed `.ci/run` took 1,985 s of make on 8 cores, under the
-  hour but over the half hour that the requirements aim at.
+- ci/time: the timed `.ci/run` took 4,199 s of make on 8 cores, over the
+  hour that a run may take.
 
 No line is a data corruption or a hang.
 
