@@ -170,29 +170,22 @@ module lst_evseq
   assign head_open = (count_q > COUNT_W'(start)) && !next_cut && !(&owner_q[next_buf].closed);
 
   // RELEASE AND CLOSES
-  // A close counts for the owner at the start of the cycle, and the owner
-  // keeps it unless a header takes the buffer (see CLOSES BEFORE A TAKE)
-  logic    [1:0]             released;  // both engines done with the buffer
-  logic    [1:0]             held;  // processing event keeps the buffer
-  logic    [1:0]             vacated;  // the owner's event leaves the buffer
-  logic    [1:0][LAYERS-1:0] close_hit;
-  record_t [1:0]             rec_closed;
+  // A close counts for the owner at the start of the cycle, unless a header
+  // of a lower layer takes the buffer first (see CLOSES BEFORE A TAKE)
+  logic [1:0]             released;  // both engines done with the buffer
+  logic [1:0]             held;  // processing event keeps the buffer
+  logic [1:0]             vacated;  // the owner's event leaves the buffer
+  logic [1:0][LAYERS-1:0] close_hit;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       released[b]   = busy_q && engines_free && (busy_buf_q == 1'(b));
       held[b]       = busy_q && !engines_free && (busy_buf_q == 1'(b));
       vacated[b]    = released[b] || (start_live && head_bad && (head.buf_sel == 1'(b)));
-      rec_closed[b] = owner_q[b].rec;
       for (int j = 0; j < LAYERS; j++) begin
         close_hit[b][j] = evt_valid[j] && (evt[j].kind != ING_OPEN) && (evt[j].tag[0] == 1'(b)) &&
             owner_q[b].owned && (owner_q[b].rec.tag == evt[j].tag) && owner_q[b].joined[j] &&
             !owner_q[b].closed[j];
-        if (close_hit[b][j]) begin
-          rec_closed[b].bad[j]   = (evt[j].kind == ING_ABORT);
-          rec_closed[b].trunc[j] = evt[j].truncated;
-          rec_closed[b].hits[j]  = evt[j].hits;
-        end
       end
     end
   end
@@ -365,22 +358,22 @@ module lst_evseq
   // Words of one cycle act in layer order, and a layer closes its own event
   // before its header is judged. A cut event therefore keeps the closes of
   // the layers up to the first header that takes its buffer, and loses those
-  // of the layers above it.
+  // of the layers above it. An owner that keeps its buffer keeps every close.
   logic    [1:0][LAYERS-1:0] taken_before;  // a lower layer took the buffer this cycle
-  record_t [1:0]             rec_cut;
+  record_t [1:0]             rec_closed;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      rec_cut[b] = owner_q[b].rec;
+      rec_closed[b] = owner_q[b].rec;
       for (int j = 0; j < LAYERS; j++) begin
         taken_before[b][j] = 1'b0;
         for (int i = 0; i < j; i++) begin
           if (take[i] && (parity[i] == 1'(b))) taken_before[b][j] = 1'b1;
         end
         if (close_hit[b][j] && !taken_before[b][j]) begin
-          rec_cut[b].bad[j]   = (evt[j].kind == ING_ABORT);
-          rec_cut[b].trunc[j] = evt[j].truncated;
-          rec_cut[b].hits[j]  = evt[j].hits;
+          rec_closed[b].bad[j]   = (evt[j].kind == ING_ABORT);
+          rec_closed[b].trunc[j] = evt[j].truncated;
+          rec_closed[b].hits[j]  = evt[j].hits;
         end
       end
     end
@@ -424,7 +417,7 @@ module lst_evseq
     // start context
     if (head.cut) start_ctx_d = head.ctx;
     else if (taken_buf[head.buf_sel])
-      start_ctx_d = context_of(rec_cut[head.buf_sel], head.buf_sel, 1'b1);
+      start_ctx_d = context_of(rec_closed[head.buf_sel], head.buf_sel, 1'b1);
     else start_ctx_d = context_of(owner_q[head.buf_sel].rec, head.buf_sel, 1'b0);
 
     // queue: freeze owners that lose their buffer, pop, then append
@@ -432,7 +425,7 @@ module lst_evseq
       converted[s] = queue_q[s];
       if ((COUNT_W'(s) < count_q) && !queue_q[s].cut && taken_buf[queue_q[s].buf_sel]) begin
         converted[s].cut = 1'b1;
-        converted[s].ctx = context_of(rec_cut[queue_q[s].buf_sel], queue_q[s].buf_sel, 1'b1);
+        converted[s].ctx = context_of(rec_closed[queue_q[s].buf_sel], queue_q[s].buf_sel, 1'b1);
       end
     end
     kept = count_q - COUNT_W'(start);
