@@ -1632,12 +1632,12 @@ SEQUENCE_PAD = 150      # first bin of the padding hits, read by no road or wind
 
 def sequence_entries(case):
     """The schedule with every repeated entry spread out: an entry with
-    `count` stands for that many events of consecutive tags (mod 256), one
-    every `every` cycles."""
+    `count` stands for that many events of consecutive tags (mod 256), or
+    tags `step` apart, one every `every` cycles."""
     entries = []
     for entry in case["schedule"]:
         for k in range(entry.get("count", 1)):
-            entries.append(dict(entry, tag=(entry["tag"] + k) % 256,
+            entries.append(dict(entry, tag=(entry["tag"] + k * entry.get("step", 1)) % 256,
                                 at=entry["at"] + k * entry.get("every", 0)))
     return entries
 
@@ -1660,13 +1660,21 @@ def case_sequence(case, rng):
     """Events of the completion-bound tables on a schedule, each sent on the
     links it lists (all by default) with its headers in cycle `at`, one hit
     a cycle after them and then the trailer. A link that lags, returns
-    after an outage or sends a stray tag is written as entries of its own."""
+    after an outage or sends a stray tag is written as entries of its own.
+    An entry with `header` sends a header of that tag ahead of the words of
+    its own tag (a corrupted header), or none if it is null (a lost one)."""
     tables = bound_tables(case)
     words = []
     for n, entry in enumerate(sequence_entries(case)):
         layers = sequence_layers(entry, case, n)
         for link in entry.get("links", range(1, LAYERS + 1)):
-            words += link_words(entry["tag"], link - 1, layers[link - 1], entry["at"])
+            own = link_words(entry["tag"], link - 1, layers[link - 1], entry["at"])
+            if "header" in entry:
+                cycle, layer, _, label = own[0]
+                head = [] if entry["header"] is None else [
+                    (cycle, layer, header_word(entry["header"]), label)]
+                own = head + own[1:]
+            words += own
     return stimulus(tables, lst_gen.program_ops(tables, None), words)
 
 

@@ -539,9 +539,10 @@ def check_completion(hits, observed, trailers, build, ready_high, tally):
     show: the headers the links delivered (hits) and the events on the
     output in order with the cycle of each trailer. The cut point is counted
     from the last header of tag + 2 before the trailer, and an event is
-    checked only where every link sent the tags from its own to tag + 2 in
-    order with none between, and a header of tag + 1 came before that cut
-    point. Returns the outcome of every observed event by tag: "checked"
+    checked only where the next two events on the output carry tag + 1 and
+    tag + 2, every link sent the tags from its own to tag + 2 in order with
+    none between, and a header of tag + 1 came before that cut point.
+    Returns the outcome of every observed event by tag: "checked"
     with its figures, "uncut" or "apart", or None where nothing is
     checked."""
     bound = lst_core.COMPLETION_BOUND.get(build["name"])
@@ -595,7 +596,12 @@ def check_completion(hits, observed, trailers, build, ready_high, tally):
             outcomes[tag] = {"outcome": "uncut"}
             continue
         cut_point = max(taken) + 1
-        if not (any(since < c < cut_point for c in delivered.get((tag + 1) % 256, []))
+
+        # Headers of tag + 1 and + 2 that the queue rules refused can arrive
+        # in order, so the output order is checked as well
+        following = [(later[0] >> 53) & 0xFF for later in observed[n + 1:n + 3]]
+        if not (following == [(tag + 1) % 256, (tag + 2) % 256]
+                and any(since < c < cut_point for c in delivered.get((tag + 1) % 256, []))
                 and all(in_order(link, tag, since, cut_point) for link in links)):
             apart += 1
             outcomes[tag] = {"outcome": "apart"}

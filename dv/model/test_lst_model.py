@@ -1378,15 +1378,17 @@ class CheckMode(unittest.TestCase):
         code, _ = self.run_check("cut", out)
         self.assertEqual(code, 1)
 
-    def completion(self, tags, late, ready_high=True):
+    def completion(self, tags, late, ready_high=True, out=None):
         """Runs the completion bound check on events of 20 candidates and 10
         tracks opened every 216 cycles on all links, each trailer out at its
-        bound from the last header of its tag + 2, plus late[tag] cycles."""
+        bound from the last header of its tag + 2, plus late[tag] cycles.
+        The output holds the events of `out`, by default all of them."""
         bound = lst_core.COMPLETION_BOUND["default"]
         hits = [(216 * n, layer, lst_core.header_word(tag), None)
                 for n, tag in enumerate(tags) for layer in range(lst_core.LAYERS)]
         observed, trailers = [], []
-        for n, tag in enumerate(tags):
+        for tag in tags if out is None else out:
+            n = list(tags).index(tag)
             observed.append([1 << 61 | tag << 53, 7 << 61 | tag << 53 | 10 << 45 | 20 << 16])
             trailers.append(216 * (n + 2) + 1 + bound["A"] + 2 * 20 + bound["end"] + 2 * 10
                             + late.get(tag, 0))
@@ -1410,6 +1412,16 @@ class CheckMode(unittest.TestCase):
         self.assertEqual(tally.failed, 0, text)
         self.assertIn("events checked 1,", text)
         self.assertIn("2 with tags out of order", text)
+
+    def test_completion_bound_follows_the_output_order(self):
+        # every link sends 3 in order, but the queue rules refuse it, so 1 and
+        # 2 are not followed by their tag + 1 and + 2 and have no bound
+        tally, text = self.completion(range(1, 7), {2: 1000}, out=(1, 2, 4, 5, 6))
+        self.assertEqual(tally.failed, 0, text)
+        self.assertIn("events checked 1,", text)
+        self.assertIn("2 with tags out of order", text)
+        tally, text = self.completion(range(1, 7), {4: 1}, out=(1, 2, 4, 5, 6))
+        self.assertEqual(tally.failed, 1, text)
 
     def full_buffer_words(self, model, target, prefixes, cand_full=True, entered=None):
         words = []
@@ -1708,11 +1720,12 @@ class CompletionCases(unittest.TestCase):
         self.assertTrue(all(holds for holds, _ in facts), facts)
 
         # 20, 21 and 23 leave after 26 cut 20 and are not checked, whatever
-        # their time; 25 and 26 are held to the bound from 27 and 28
+        # their time; 25 and 26 are held to the bound from 27 and 28, which
+        # follow them on the output
         a = lst_core.COMPLETION_BOUND["default"]["A"]
         trailers = {tag: 1000 + 2 * n for n, tag in enumerate((19, 20, 21, 23))}
         trailers[19] = 100
-        trailers.update({25: 901 + a + 5, 26: 907 + a + 5})
+        trailers.update({25: 901 + a + 5, 26: 907 + a + 5, 27: 907 + a + 15, 28: 907 + a + 25})
         tally, outcomes, text = self.bound_check(
             {"hits": [w for w in stimulus["hits"] if w[0] < 2000]}, trailers)
         self.assertEqual(tally.failed, 0, text)
@@ -2070,6 +2083,25 @@ class Cases(unittest.TestCase):
             model = lst_model.run_model(stimulus, lst_core.BUILD_DEFAULT)
             self.assertTrue(model["results"], name)
 
+
+    def test_sequence_headers_and_steps(self):
+        with open(os.path.join(CASES, "corrupt_steps.json")) as f:
+            stimulus = lst_cases.build_case(json.load(f))
+        words = {(cycle, layer + 1): word for cycle, layer, word, _ in stimulus["hits"]}
+        # a corrupted header ahead of the words of its own tag, and a lost one
+        self.assertEqual(words[(648, 3)], lst_core.header_word(11))
+        self.assertEqual((words[(649, 3)] >> 28) & 0xFF, 10)
+        self.assertEqual(words[(650, 3)], lst_core.trailer_word(10))
+        self.assertNotIn((6912, 3), words)
+        self.assertEqual(words[(6913, 3)] >> 62, lst_core.WORD_HIT)
+        self.assertEqual(words[(6912, 1)], lst_core.header_word(39))
+
+        with open(os.path.join(CASES, "odd_tags.json")) as f:
+            stimulus = lst_cases.build_case(json.load(f))
+        tags = [(word >> 28) & 0xFF for _, layer, word, _ in sorted(stimulus["hits"])
+                if layer == 0 and word >> 62 == lst_core.WORD_HEADER]
+        odd = [(11 + 4 * k) % 256 for k in range(64)]
+        self.assertEqual(tags, [8, 9, 10] + odd + [9, 10, 11, 12, 13])
 
     def test_runs_of_every_build(self):
         bench = os.path.join(os.path.dirname(CASES), "..", "tb")
