@@ -711,13 +711,14 @@ run and every proof task passed.
      - Passing in ``make test``.
    * - R38. The plan said that returning tags are refused after an outage
        of 240 to 255 events for at most 16 events. Worked through, it is
-       237 to 254 events and at most 19 events, because the owners' own
-       tags are refused too.
+       236 to 254 events (mod 256) and at most 19 events, because the
+       owners' own tags are refused too, and after 236 every other one.
      - low
-     - The specification states 237 to 254 and 19 events (spec/tag-recovery).
+     - The specification states 236 to 254 and 19 events (spec/tag-recovery).
      - ``make test``: top/outage_edges and top_minimal/outage_edges
        (outages of 237, 254 and 255 events, with 19, 2 and 1 returning
-       tags refused).
+       tags refused), top/outage_236 and top_minimal/outage_236 (ten of
+       the first 19 refused).
      - Passing in ``make test`` (spec/tag-recovery).
    * - R39. The plan put the limit of a lagging link at 16 events. It is
        17, or 18 by the place of the header in the period, and from 19 the
@@ -725,7 +726,9 @@ run and every proof task passed.
      - low
      - The specification states the limits and the extra cut events
        (spec/tag-recovery).
-     - ``make test``: top/lag_refused, top/lag_taken and the same runs of
+     - ``make test``: top/lag_refused, top/lag_taken, top/lag_places
+       (lags of 1, 2 and 18), top/lag_even (lags of 20 and 140),
+       top/lead_steps (leads of 2, 3, 17 and 18) and the same runs of
        top_minimal.
      - Passing in ``make test`` (spec/tag-recovery).
    * - R40. Far tags take from one another in turn, so one cycle can hold
@@ -756,7 +759,8 @@ run and every proof task passed.
      - None. An 8-bit tag cannot tell the burst from a link back after an
        outage. The specification states the outcome (spec/tag-recovery).
      - ``make test``: top/far_taken and top_minimal/far_taken,
-       evseq/far_left.
+       evseq/far_left, top/resync_behind and top_minimal/resync_behind
+       (16 behind the owner refused, 18 behind it taken).
      - Passing in ``make test`` (spec/tag-recovery).
    * - R43. The amendment did not say at which point of the cycle the
        joined, filled and in-use state of the far exception is read.
@@ -770,9 +774,8 @@ run and every proof task passed.
        the tag check and takes the buffer of k-1, cutting it while it is
        processed. k misses layer j and the k+1 event is malformed.
      - low
-     - None. A lost header k followed by k+1 looks the same. The rule is
-       unchanged and the specification states the outcome
+     - None. The rule is unchanged and the specification states the
+       outcome for k+1, k+2 and k+3 and for a lost header
        (spec/tag-recovery).
-     - No directed case.
-     - Not covered by a case. The outcome follows from the ahead rule,
-       which this change left as it was.
+     - ``make test``: top/corrupt_steps and top_minimal/corrupt_steps.
+     - Passing in ``make test`` (spec/tag-recovery).

@@ -214,7 +214,8 @@ A header is also rejected
 * when it would open a fourth one while the oldest waiting event owns its
   buffer and is not filled, unless it takes that buffer,
 * when it carries the owning tag of a buffer for which its layer has already
-  taken a header (which only a resynchronization can produce),
+  taken a header (after a resynchronization, or when the tag comes round
+  again while only tags of the other buffer were accepted),
 * when the event it would join was opened in an earlier cycle than its
   layer's last event and has another table version (see Tables and
   commit).
@@ -283,29 +284,73 @@ owner opened in a cycle stays unconfirmed until another layer joins it in
 that cycle.
 
 Old tags keep a repeated or late header from reopening an event that has
-left, for up to 16 events, which is twice the number of events the block
-holds at once. Far tags replace an owner with a corrupted or stale tag. The
-exception for far tags keeps a link that resynchronizes onto a stale tag
-from cutting an event it has already filled. The rules give these outcomes:
+left. Two tags of one buffer differ by an even number, so a late header of
+tag x is old until a header of x + 18 takes its buffer. It is rejected
+through the 17 events after x, or 18 depending on the place of the header
+in the event period. Far tags replace an owner with a corrupted or stale
+tag. The exception for far tags keeps a link that resynchronizes onto a
+stale tag from cutting an event it has already filled.
 
-* After an outage of N events on every link, the returning headers are
-  rejected for N = 237 to 254, for at most 19 events, because their tags are
-  old against the stale owners or equal to an owner that every layer joined.
-  After any other outage the links are back within the two events of
-  resynchronization.
-* A link that lags L events behind the others is rejected for L up to 17,
-  or 18 depending on the place of the header in the event period. From
-  L = 19 its tags are far behind owners that it never joined, so it takes
-  their buffers and cuts their events, and its own tags go out as extra cut
-  events.
+The rules give the following outcomes when a link loses or corrupts
+headers, although every link sends good words afterwards. An 8-bit tag
+cannot tell these cases from the ones that the rules recover.
+
+* After an outage of N events on every link, the first returning header
+  fails the tag check and the next one resynchronizes the link, so one
+  event is lost for N mod 256 from 4 to 235 or equal to 255, and none for
+  0 to 3. For N mod 256 from 236 to 254 the returning headers are also
+  rejected because their tags are old against the stale owners or equal to
+  an owner that every layer joined. For 237 to 254 the first 256 - N events
+  are lost, at most 19, and for 236 every other one of the first 19, ten
+  in all.
+* An event that waits for a layer whose header was lost when an outage of
+  N mod 256 = 237 to 255 begins is joined by that layer's returning header
+  of the same tag. It goes out whole, with the words of the other layers
+  from before the outage and those of that layer from 256 events later.
+* A link that lags one event behind the others loses nothing while the
+  events' work fits in the event period. From a lag of two events no event
+  of the other links is whole, because each misses that layer. For a lag of 2 to 17 events, or 18
+  depending on the place of the header in the period, the lagging headers
+  are rejected as old or join events that are then cut. From a lag of 19
+  they take the buffers of owners that the layer never joined and cut
+  them, and their own events go out as extra cut events. For an even lag
+  the fifth-event rule then refuses every other header, on the lagging
+  layer or on the others depending on layer order, so some of those events
+  go out nowhere.
+* A link that leads the others by one event loses nothing, and a lead of
+  two cuts every event. For a lead of 3 to 17 events the leading headers
+  take every buffer and the other links' headers are old, so the output
+  holds only cut events of the leading layer's tags. A lead of 18 gives a
+  mix of cut events, and some events go out nowhere.
 * A single corrupted tag that turns a layer's header k into k + 1 passes
-  the tag check (2 after k - 1), takes the buffer of k - 1 and cuts it, even
-  while it is processed. Event k misses that layer and is cut, and the k + 1
-  event is malformed. A lost header k followed by k + 1 looks the same.
-* A link that resynchronizes onto a tag 17 or more behind its layer's last
-  event, once that event has left, opens an extra event of that tag, which
-  goes out cut. The layer's next header then fails the tag check, so one
-  more event misses that layer and is cut.
+  the tag check (2 after k - 1) and takes the buffer of k - 1, which it
+  cuts if that event still uses the buffer, even while it is processed.
+  Event k misses that layer and is cut, and the k + 1 event is malformed.
+  When the corrupted header is judged before every other header of k
+  (layer 1 in the same cycle), k + 1 opens first and goes out ahead of k.
+  A lost header k is followed by the same tag check one period later, so
+  k is cut and k - 1 only if it still uses its buffer then.
+* A corrupted tag that turns header k into k + 2 takes the buffer of k.
+  The headers of k on later layers are old and rejected, so k goes out cut
+  with the earlier layers only, and not at all when the corrupted header is
+  judged first. k + 1 fails the tag check on that layer and is cut, and
+  k + 2 is malformed.
+* A corrupted tag that turns header k into k + 3 cuts k - 1 if it still
+  uses its buffer, and cuts k. The headers of k + 1 are old on every link,
+  so k + 1 goes out nowhere. k + 2 is whole and k + 3 is malformed.
+* A link that resynchronizes onto a tag far behind the owner of its buffer
+  (18 to 128 behind), once that owner's event has left, opens an extra
+  event of that tag, which goes out cut. The layer's next header then fails
+  the tag check, so one more event misses that layer and is cut. A tag 16
+  behind the owner is old and rejected, even when it is 17 behind the
+  layer's last event.
+* A link that resynchronizes onto a tag a few events ahead of its layer's
+  last event opens that event ahead of the ones before it. For example,
+  after 99 layer 3 sends 106 and 107. Then 107 opens ahead of 100 and later
+  goes out whole with layer 3's words of the resynchronization, because
+  layer 3's own header of 107 is rejected as already taken. 101, 103 and
+  105 are old and go out nowhere, 104 and 106 are refused by the
+  fourth-place rule while 107 waits, 100 is cut and 102 is whole.
 
 Events are processed and output in the order in which their first headers
 were accepted. Event k starts when all of these hold:
@@ -957,7 +1002,7 @@ Error cases
      - dropped, window-drop counter
    * - 129th hit of a layer
      - dropped, layer truncated flag in header and trailer
-   * - header failing the tag check or rejected by the buffer rule
+   * - header rejected (Framing and tags, Event sequencing)
      - it and its words discarded, framing-drop counter
    * - word with another tag inside an event
      - event malformed on that layer, header and trailer only

@@ -368,21 +368,23 @@ and beside other work, and its peak memory is that of detailed routing.
      - Peak memory
      - Result
    * - lst_pse
-     - 2.78 ns, not yet run at 2.7778 ns
-     - 1,704
-     - +981.7 / +1213.2 ps
-     - +3.6 / +15.4 ps
+     - 2.7778 ns (360 MHz)
+     - 1,416
+     - +1021.9 / +1231.0 ps
+     - +57.7 / +41.5 ps
      - 0
-     -
-     - pass, with the tables on pins
+     - 1.6 GB
+     - pass, tables in flops, port delays on the unit's own tree,
+       5 minutes
    * - lst_align
-     - 2.78 ns, not yet run at 2.7778 ns
-     - 7,724
-     - +962.5 / +1275.6 ps
-     - +17.9 / +20.2 ps
+     - 2.7778 ns (360 MHz)
+     - 10,478
+     - +949.5 / +1302.6 ps
+     - +40.2 / +34.3 ps
      - 0
-     -
-     - pass, with the tables on pins
+     - 3.6 GB
+     - pass, tables in flops, port delays on the unit's own tree,
+       22 minutes
    * - lst_coinc
      - 2.78 ns, not yet run at 2.7778 ns
      - 23,085
@@ -471,9 +473,8 @@ Liberty cell and fails on any port width that differs.
 ``LST_ABSTRACT_SOURCE=2_floorplan`` or ``3_place`` gives early views for a
 quick check, and ``make floorplan-unit-<unit>`` stops after the floorplan.
 
-The pse and align runs were made with their tables on pins, before the
-layout tops held them in flops. The coinc run holds its map in flops, and
-the expand_par run its seed coefficients.
+The pse and align runs hold their tables in flops, the coinc run its map
+and the expand_par run its seed coefficients.
 
 The store run at 10 readers on 3 copies was made with the port delays
 timed from the ideal edge. Before clock tree synthesis 3,295 endpoints

@@ -200,8 +200,9 @@ package lst_pkg;
   typedef logic [MINHIT_DROP_W-1:0] drop_count_t;
 
   // A header 1 to TAG_OLD tags behind the tag owning its buffer is refused
-  // as old. That is twice the events the block holds at once (four waiting,
-  // one processing and three in duplicate removal).
+  // as old, so a late header is refused through the 17 events after its own,
+  // well past the seven that the block holds at once (four waiting and three
+  // started).
   localparam int unsigned TAG_OLD = 16;
   typedef logic [ITEM_W-1:0] item_t;
   typedef logic signed [COEF_W-1:0] coef_t;

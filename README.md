@@ -190,8 +190,9 @@ there still runs under `make test` but does not fail the target.
   is 0.54 to 0.59 against 0.95.
 - perf/minimal-margin: the minimal build's least margin to the k+2 header is
   3 cycles against the 16 aimed at.
-- spec/tag-recovery: the buffer rule loses events in four stated cases,
-  such as an outage of 237 to 254 events on every link.
+- spec/tag-recovery: the buffer rule loses events in stated cases, such as
+  an outage of 236 to 254 events on every link or a link lagging by two or
+  more events.
 - spec/stopped-link: while a link is stopped behind a commit, the shadow
   stays protected and table writes are refused.
 - spec/completion-bound: the completion bound was composed by reading the
