@@ -675,7 +675,8 @@ run and every proof task passed.
        resynchronization and, being more than 16 tags behind the owner,
        would take the buffer and cut y-1 before y+1 begins.
      - medium
-     - A far tag (17 to 128 behind) does not take an owner that its layer
+     - A far tag (18 to 128 behind, as tags of one buffer differ by an
+       even number) does not take an owner that its layer
        joined, that is filled and whose event still uses the buffer, read
        at the start of the cycle. y-19 is refused and only y is lost.
      - ``make test``: top/far_refused and top_minimal/far_refused (the
@@ -712,7 +713,8 @@ run and every proof task passed.
    * - R38. The plan said that returning tags are refused after an outage
        of 240 to 255 events for at most 16 events. Worked through, it is
        236 to 254 events (mod 256) and at most 19 events, because the
-       owners' own tags are refused too, and after 236 every other one.
+       owners' own tags are refused too, and after 236 every other one of
+       the 19 (ten).
      - low
      - The specification states 236 to 254 and 19 events (spec/tag-recovery).
      - ``make test``: top/outage_edges and top_minimal/outage_edges
@@ -771,11 +773,15 @@ run and every proof task passed.
        evseq/far_in_use.
      - Passing in ``make test``.
    * - R44. A flipped bit turns layer j's header k into k+1, which passes
-       the tag check and takes the buffer of k-1, cutting it while it is
-       processed. k misses layer j and the k+1 event is malformed.
+       the tag check and takes the buffer of k-1, cutting it if it still
+       uses the buffer, even while it is processed. k misses layer j and
+       the k+1 event is malformed.
      - low
      - None. The rule is unchanged and the specification states the
        outcome for k+1, k+2 and k+3 and for a lost header
        (spec/tag-recovery).
-     - ``make test``: top/corrupt_steps and top_minimal/corrupt_steps.
-     - Passing in ``make test`` (spec/tag-recovery).
+     - ``make test``: top/corrupt_steps and top_minimal/corrupt_steps
+       (k+1 after k-1 has left, k+2, k+3 while k-1 waits for a layer, and
+       a lost header).
+     - Passing in ``make test`` (spec/tag-recovery). No case cuts k-1
+       while it is processed.

@@ -196,8 +196,9 @@ Each layer accepts or rejects each header it receives.
   new tag is exactly one more (mod 256) than that header's tag. The latest
   header may have been rejected by the tag check or by any rule below, and
   hits, trailers and invalid words between the two do not matter. An
-  accepted header or a reset ends the rule. Two consecutive tags
-  resynchronize a link after a corrupted tag or a long outage.
+  accepted header or a reset ends the rule. Two consecutive tags pass the
+  tag check after a corrupted tag or an outage. Event sequencing gives the
+  outages after which the buffer rule still rejects them.
 * A header that passes the tag check takes its buffer (``tag mod 2``),
   joins the event that owns it, or is rejected, by the buffer rule of Event
   sequencing. Words of one cycle on several layers act in layer order 1 to
@@ -215,7 +216,7 @@ A header is also rejected
   buffer and is not filled, unless it takes that buffer,
 * when it carries the owning tag of a buffer for which its layer has already
   taken a header (after a resynchronization, or when the tag comes round
-  again while only tags of the other buffer were accepted),
+  again while its layer accepted only tags of the other buffer),
 * when the event it would join was opened in an earlier cycle than its
   layer's last event and has another table version (see Tables and
   commit).
@@ -285,72 +286,88 @@ that cycle.
 
 Old tags keep a repeated or late header from reopening an event that has
 left. Two tags of one buffer differ by an even number, so a late header of
-tag x is old until a header of x + 18 takes its buffer. It is rejected
-through the 17 events after x, or 18 depending on the place of the header
-in the event period. Far tags replace an owner with a corrupted or stale
-tag. The exception for far tags keeps a link that resynchronizes onto a
-stale tag from cutting an event it has already filled.
+tag x is old from the time a header of x + 2 takes its buffer until a
+header of x + 18 takes it. It is rejected in the periods of x + 3 to
+x + 17, in the period of x + 2 only when it is judged after that tag's
+header, and in the period of x + 18 only when it is judged before it. Far
+tags replace an owner with a corrupted or stale tag. The exception for far
+tags keeps a link that resynchronizes onto a stale tag from cutting an
+event it has already filled.
 
-The rules give the following outcomes when a link loses or corrupts
-headers, although every link sends good words afterwards. An 8-bit tag
-cannot tell these cases from the ones that the rules recover.
+The outcomes below arise when links drop, delay or corrupt headers, and in
+some of them events are lost after every link is back in step. They are
+kept because an 8-bit tag cannot tell these inputs from the late, repeated
+or corrupted headers that the rules recover. An event is lost when it is
+never output, and cut when it goes out with the cut flag. Outages, lags and
+leads count events mod 256, so a lag of 256 - M events is a lead of M.
 
-* After an outage of N events on every link, the first returning header
-  fails the tag check and the next one resynchronizes the link, so one
-  event is lost for N mod 256 from 4 to 235 or equal to 255, and none for
-  0 to 3. For N mod 256 from 236 to 254 the returning headers are also
-  rejected because their tags are old against the stale owners or equal to
-  an owner that every layer joined. For 237 to 254 the first 256 - N events
-  are lost, at most 19, and for 236 every other one of the first 19, ten
-  in all.
-* An event that waits for a layer whose header was lost when an outage of
-  N mod 256 = 237 to 255 begins is joined by that layer's returning header
-  of the same tag. It goes out whole, with the words of the other layers
-  from before the outage and those of that layer from 256 events later.
-* A link that lags one event behind the others loses nothing while the
-  events' work fits in the event period. From a lag of two events no event
-  of the other links is whole, because each misses that layer. For a lag of 2 to 17 events, or 18
-  depending on the place of the header in the period, the lagging headers
-  are rejected as old or join events that are then cut. From a lag of 19
-  they take the buffers of owners that the layer never joined and cut
-  them, and their own events go out as extra cut events. For an even lag
-  the fifth-event rule then refuses every other header, on the lagging
-  layer or on the others depending on layer order, so some of those events
-  go out nowhere.
-* A link that leads the others by one event loses nothing, and a lead of
-  two cuts every event. For a lead of 3 to 17 events the leading headers
-  take every buffer and the other links' headers are old, so the output
-  holds only cut events of the leading layer's tags. A lead of 18 gives a
-  mix of cut events, and some events go out nowhere.
+* After an outage of N events on every link, by N mod 256:
+
+  - 0 to 3: the first returning header passes the tag check and nothing is
+    lost.
+  - 4 to 235 and 255: the first returning header fails the tag check and
+    the next one resynchronizes the link, so that one event is lost.
+  - 236: every other one of the first 19 returning events is lost, ten in
+    all.
+  - 237 to 254: the first 256 - N returning events are lost, at most 19,
+    because after the first each is old against the stale owner of its
+    buffer or carries the tag of an owner that every layer joined.
+
+* If one layer lost the header of the last event before an outage of
+  N mod 256 = 237 to 255 events, that layer's returning header of the same
+  tag joins the event. The event goes out with no flag, but it combines the
+  other layers' words from before the outage with that layer's words from
+  256 events later.
+* A link that lags one event behind the others, or leads them by one,
+  loses nothing while every event leaves its buffer within one period of
+  its fill.
+* From a lag of two events no event of the other links is whole, because
+  each misses that layer. For a lag of 2 to 17 the lagging headers are
+  rejected as old, or at a lag of 2 join their event just before it is cut
+  when they are judged before the others' header of that period. At a lag
+  of 18 they are rejected when judged before the others' header of that
+  period and take the buffer when judged after it. For a lag of 19 to 237
+  they take the buffers of owners that the layer never joined and cut them,
+  and their own events go out cut as extra events. For an even lag the
+  rule against a fifth waiting event then rejects headers in every other
+  period, on the lagging layer, on the later layers or on both, depending
+  on layer order, and an event rejected on every layer is lost.
+* A link that leads the others by two events cuts every event. For a lead
+  of 3 to 17 the leading headers take every buffer and the other links'
+  headers are old, so only the leading layer's events go out, cut. A lead
+  of 18 gives a mix of cut and lost events that depends on layer order.
+  Leads of 19 or more are lags of 237 or less.
 * A single corrupted tag that turns a layer's header k into k + 1 passes
   the tag check (2 after k - 1) and takes the buffer of k - 1, which it
   cuts if that event still uses the buffer, even while it is processed.
   Event k misses that layer and is cut, and the k + 1 event is malformed.
   When the corrupted header is judged before every other header of k
   (layer 1 in the same cycle), k + 1 opens first and goes out ahead of k.
-  A lost header k is followed by the same tag check one period later, so
-  k is cut and k - 1 only if it still uses its buffer then.
 * A corrupted tag that turns header k into k + 2 takes the buffer of k.
   The headers of k on later layers are old and rejected, so k goes out cut
-  with the earlier layers only, and not at all when the corrupted header is
+  with the earlier layers only, and is lost when the corrupted header is
   judged first. k + 1 fails the tag check on that layer and is cut, and
-  k + 2 is malformed.
-* A corrupted tag that turns header k into k + 3 cuts k - 1 if it still
-  uses its buffer, and cuts k. The headers of k + 1 are old on every link,
-  so k + 1 goes out nowhere. k + 2 is whole and k + 3 is malformed.
+  the k + 2 event is malformed and goes out ahead of k + 1.
+* A corrupted tag that turns header k into k + 3 cuts k - 1 if that event
+  still uses its buffer. k misses that layer and is cut, the headers of
+  k + 1 are old on every link, so k + 1 is lost, k + 2 is whole and the
+  k + 3 event is malformed.
+* A lost header k costs event k only, which misses that layer and is cut.
+  The layer's next header passes the tag check two on from k - 1 and is
+  judged like the other layers' headers of k + 1.
 * A link that resynchronizes onto a tag far behind the owner of its buffer
   (18 to 128 behind), once that owner's event has left, opens an extra
-  event of that tag, which goes out cut. The layer's next header then fails
-  the tag check, so one more event misses that layer and is cut. A tag 16
-  behind the owner is old and rejected, even when it is 17 behind the
-  layer's last event.
+  event of that tag, which goes out cut. The layer's next event is also
+  cut, because its header fails the tag check. A tag 16 behind the owner is
+  old and rejected, even when it is 17 behind the layer's last event.
 * A link that resynchronizes onto a tag a few events ahead of its layer's
   last event opens that event ahead of the ones before it. For example,
-  after 99 layer 3 sends 106 and 107. Then 107 opens ahead of 100 and later
-  goes out whole with layer 3's words of the resynchronization, because
-  layer 3's own header of 107 is rejected as already taken. 101, 103 and
-  105 are old and go out nowhere, 104 and 106 are refused by the
-  fourth-place rule while 107 waits, 100 is cut and 102 is whole.
+  after 99 has left, layer 3 sends 106 and 107. Then 107 opens ahead of 100
+  and later goes out with no flag, carrying layer 3's words of the
+  resynchronization, because layer 3's own header of 107 is rejected as
+  already taken. 101, 103 and 105 are old and lost, 104 and 106 are lost
+  because they would open a fourth waiting event while 107, the oldest, is
+  not filled, 100 is cut and 102 is whole.
 
 Events are processed and output in the order in which their first headers
 were accepted. Event k starts when all of these hold:

@@ -200,9 +200,9 @@ package lst_pkg;
   typedef logic [MINHIT_DROP_W-1:0] drop_count_t;
 
   // A header 1 to TAG_OLD tags behind the tag owning its buffer is refused
-  // as old, so a late header is refused through the 17 events after its own,
-  // well past the seven that the block holds at once (four waiting and three
-  // started).
+  // as old, so a late header is refused until the tag 18 on takes its
+  // buffer, well past the seven events that the block holds at once (four
+  // waiting and three started).
   localparam int unsigned TAG_OLD = 16;
   typedef logic [ITEM_W-1:0] item_t;
   typedef logic signed [COEF_W-1:0] coef_t;

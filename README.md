@@ -191,8 +191,9 @@ there still runs under `make test` but does not fail the target.
 - perf/minimal-margin: the minimal build's least margin to the k+2 header is
   3 cycles against the 16 aimed at.
 - spec/tag-recovery: the buffer rule loses events in stated cases, such as
-  an outage of 236 to 254 events on every link or a link lagging by two or
-  more events.
+  an outage of 236 to 254 events (mod 256) on every link or a link lagging
+  by two or more events, and in two stated cases an event goes out with no
+  flag while one layer's words belong to another event.
 - spec/stopped-link: while a link is stopped behind a commit, the shadow
   stays protected and table writes are refused.
 - spec/completion-bound: the completion bound was composed by reading the
@@ -203,7 +204,9 @@ there still runs under `make test` but does not fail the target.
 - ci/time: the timed `.ci/run` took 4,199 s of make on 8 cores, over the
   hour that a run may take.
 
-No line is a data corruption or a hang.
+No line is a hang. In two stated cases of spec/tag-recovery an event goes
+out with no flag while one layer's words belong to another event, which an
+8-bit tag cannot tell from good input.
 
 ## Documents
 
