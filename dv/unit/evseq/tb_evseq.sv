@@ -1806,6 +1806,18 @@ module tb_evseq;
       return {LAYERS{cnt_t'(n)}};
     endfunction
 
+    // Reset, with the next words on every link the first since reset
+    static task reset_for_first_words();
+      rst_n      = 1'b0;
+      commit_req = 1'b0;
+      for (int j = 0; j < LAYERS; j++) link_queue[j].delete();
+      clear_stubs();
+      run(3);
+      clear_observed();
+      release_reset = 1;
+      for (int j = 0; j < LAYERS; j++) link_time[j] = cycle + 1;
+    endtask
+
     // First headers out of reset with one corrupted tag: 219 on layer 2
     // (variant 0), 108 on layer 2 (1) or 108 on layer 1 (2) in place of 100.
     // Any other layer takes an owner that only its opener joined, and the
@@ -1815,15 +1827,8 @@ module tb_evseq;
       int    bad_layer = (variant == 2) ? 0 : 1;
       tag_t  bad_tag = (variant == 0) ? 219 : 108;
       string what = $sformatf("first tag %0d", variant);
-      rst_n      = 1'b0;
-      commit_req = 1'b0;
-      for (int j = 0; j < LAYERS; j++) link_queue[j].delete();
-      clear_stubs();
-      run(3);
-      clear_observed();
-      release_reset = 1;
+      reset_for_first_words();
       for (int j = 0; j < LAYERS; j++) begin
-        link_time[j] = cycle + 1;
         push(j, make_word(WORD_HEADER, (j == bad_layer) ? bad_tag : 100));
       end
       settle_links(10);
@@ -1875,6 +1880,46 @@ module tb_evseq;
       for (int j = 0; j < LAYERS; j++) begin
         expect_link(j, (j == bad_layer) ? 1 : 0, (j == bad_layer) ? 4 : 0, what);
       end
+    endtask
+
+    // Out of reset layer 1 alone opens 100. Its 97 fails the tag check and
+    // 98 passes by resynchronization. The rule for unconfirmed owners covers
+    // other layers only, so 98, two behind 100, is old and refused. The other
+    // layers then join 100, which goes out whole.
+    static task test_opener_resync();
+      int    base;
+      string what = "opener resync";
+      reset_for_first_words();
+      push(0, make_word(WORD_HEADER, 100));
+      push(0, make_word(WORD_TRAILER, 100));
+      push(0, make_word(WORD_HEADER, 97));
+      push(0, make_word(WORD_TRAILER, 97));
+      push(0, make_word(WORD_HEADER, 98));
+      push(0, make_word(WORD_TRAILER, 98));
+      settle_links(10);
+      default_tables();
+      for (int j = 1; j < LAYERS; j++) begin
+        push(j, make_word(WORD_HEADER, 100));
+        push(j, make_word(WORD_TRAILER, 100));
+      end
+      align_links(20);
+      base = link_time[0];
+      for (int k = 101; k <= 104; k++) add_all(tag_t'(k), 1 + k % 2, base + 300 * (k - 101));
+      drain();
+
+      expect_order('{100, 101, 102, 103, 104}, what);
+      expect_context(100, 0, '0, '0, hits_all(0), what);
+      for (int k = 101; k <= 104; k++) begin
+        expect_context(tag_t'(k), 0, '0, '0, hits_all(1 + k % 2), what);
+      end
+      check(model.old_refusals == 1 && model.unconfirmed_takes == 0, $sformatf(
+            "%s: %0d old headers refused and %0d unconfirmed owners taken, expected 1 and 0",
+            what,
+            model.old_refusals,
+            model.unconfirmed_takes
+            ), 1);
+      expect_link(0, 2, 4, what);
+      for (int j = 1; j < LAYERS; j++) expect_link(j, 0, 0, what);
     endtask
 
     // Layer 6 sends each event two tags late, so the owner of its buffer is
@@ -2264,6 +2309,8 @@ module tb_evseq;
         int variant;
         if (!$value$plusargs("first_variant=%d", variant)) variant = 0;
         test_first_tag(variant);
+      end else if ($test$plusargs("opener_resync")) begin
+        test_opener_resync();
       end else if ($test$plusargs("far_owner")) begin
         test_far_owner($test$plusargs("far_left"));
       end else if ($test$plusargs("early_start")) begin
