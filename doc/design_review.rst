@@ -708,7 +708,10 @@ run and every proof task passed.
        out cut and 102 on is whole.
      - ``make test``: top/corrupt_first_near and
        top_minimal/corrupt_first_near (116 for 100), evseq/first_tag_near,
-       evseq/first_tag_layer1 (the corrupted tag on layer 1).
+       evseq/first_tag_layer1 (the corrupted tag on layer 1),
+       evseq/opener_resync, top/opener_resync and top_minimal/opener_resync
+       (a resynchronized header from the opener's own layer, held to the
+       ordinary rule).
      - Passing in ``make test``.
    * - R38. The plan said that returning tags are refused after an outage
        of 240 to 255 events for at most 16 events. Worked through, it is

@@ -282,8 +282,14 @@ Rows p30 to p36 show that the checks of a store copy with one reader, the
 table lookup rule of every copy and the read checks of the layer search's
 checker can fail. The first four change a copy of lst_store_copy and run
 against the store bench, the last three change the store model of the
-projection way bench. Each is killed by the check below. Every placed row
-was killed in the timed CI run.
+projection way bench. Each is killed by the check below. Rows p01 to p36
+were all killed in the timed CI run.
+
+Row p37 drops the layer term of the unconfirmed-owner rule in lst_evseq, so
+that a header from the owner's opening layer also takes the buffer at any
+distance. Every evseq run but evseq/opener_resync passes with this fault.
+The row was added after the timed CI run and was killed by
+evseq/opener_resync in a run of its own (``make mutants MUTANTS=p37``).
 
 .. list-table::
    :header-rows: 1
@@ -1192,7 +1198,7 @@ with nothing else running on the 8 cores.
 make took 4,199 s, over the hour that a run may take (ci/time), and the run
 used 30,354 CPU seconds of user time and 1,399 of system time. The C++
 compile of the minimal build's top-level bench took 1,595 s of wall time,
-and the evseq bench, now 39 runs, took 997 s to build, 345 s of them in
+and the evseq bench, now 40 runs, took 997 s to build, 345 s of them in
 Verilator's conversion.
 
 make gets one job per core, and a Verilator build runs two compiles. Every

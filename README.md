@@ -122,7 +122,7 @@ Verilog 13 for `make netlist-test`.
 | Straight-line example of the reference documents (KA=27, KB=30, KC=3 and KA=5, KB=8, KC=3 traced to bin 4) | reproduced | passes | | `make test`: top/straight_example |
 | Lint and elaboration | clean | clean | clean | `make lint`, `make elab` |
 | Line and branch coverage, cover points | 90%, every point hit | 99.8% of lines (2,659 of 2,663), 98.6% of branches (1,071 of 1,086), every cover point hit, over all five builds and the unit tests | same figure | `make coverage` |
-| Drawn one-line mutants | 30, at most two waived | 30 live rows: 28 killed, m26 proved equivalent by eqy, m04 waived; all 36 placed rows killed, p21 to p36 being deliberate test bugs of the testbench's and checkers' own checks | one table | `make mutants` |
+| Drawn one-line mutants | 30, at most two waived | 30 live rows: 28 killed, m26 proved equivalent by eqy, m04 waived; all 36 placed rows of the timed run killed, p21 to p36 being deliberate test bugs of the testbench's and checkers' own checks, and p37, added since, killed in a run of its own | one table | `make mutants` |
 | Proofs at small sizes | proved, a bounded proof with its depth | every task passes; two are bounded (engine gap at depth 36, real-lane ways at depth 32), see `doc/signoff.rst` | the same proofs | `make formal` |
 | Completion bound at the ports, events with the output ready throughout | as specified in `doc/interface.rst` (Completion bound) | no checked event over it (87 events in top/stress_lag_plain, least margin 29 cycles; least margin 5 cycles in top/bound_skip and 25 in top/bound_refused) | no checked event over it (least margin 4 cycles in top_minimal/bound_skip and 25 in top_minimal/bound_refused) | `make test`: the `completion bound` line of each run |
 | Unit layouts at `CFG_LAYOUT` | every net routed, 0 router DRC, no negative slack at WC and BC | not met, see the lines below | | `make pnr-unit-<unit>` |
