@@ -178,6 +178,7 @@ test: $(call test_results,$(TEST_START))
 	  grep -E '^(PERF |efficiency |tracks [0-9]|fits within|events cut)' $$log \
 	    | sed "s|^|$$run: |"; \
 	done; \
+	for r in $(TEST_RESULTS); do cat $$(dirname $$r)/cpu 2>/dev/null; done; \
 	[ $$known -eq 0 ] || echo "$$known failed as known issues, each listed in dv/known_issues.txt"; \
 	echo "$$pass passed, $$((fail - known)) failed"; \
 	[ $$fail -eq $$known ] && [ $$((pass + fail)) -gt 0 ]; status=$$?; \
@@ -193,11 +194,11 @@ $(BUILD)/test/%/results: FORCE
 	  awk -v only=" $(TEST_ONLY) " 'index(only, " $* ") || index(only, " $*/" $$1 " ")' $$out/runs > $$out/order; \
 	  mv $$out/order $$out/runs; \
 	fi; \
-	ok=1; prep=; \
+	ok=1; prep=; TIMEFORMAT='%U %S'; \
 	if [ -x $$dir/prep ]; then \
-	  PYTHONDONTWRITEBYTECODE=1 $$dir/prep $$out > $$out/prep.log 2>&1 & prep=$$!; \
+	  { time PYTHONDONTWRITEBYTECODE=1 $$dir/prep $$out > $$out/prep.log 2>&1; } 2> $$out/prep.cpu & prep=$$!; \
 	fi; \
-	$(call bench_build,$*,$$out) || { ok=0; touch $$out/build.failed; \
+	{ time $(call bench_build,$*,$$out); } 2> $$out/build.cpu || { ok=0; touch $$out/build.failed; \
 	  echo "$*: build failed, see $$out/build.log"; }; \
 	if [ -n "$$prep" ] && ! wait $$prep; then ok=0; echo "$*: prep failed, see $$out/prep.log"; fi; \
 	while read -r run args; do \
@@ -208,9 +209,9 @@ $(BUILD)/test/%/results: FORCE
 	running=0; \
 	while read -r run args; do \
 	  name=$*; [ "$$run" = "$*" ] || name=$*/$$run; \
-	  ( if [ $$ok = 1 ] && (cd $$out && $(CURDIR)/dv/tests/sim_slot $(abspath $(BUILD))/slots $(SIM_SLOTS) \
+	  ( if [ $$ok = 1 ] && { time (cd $$out && $(CURDIR)/dv/tests/sim_slot $(abspath $(BUILD))/slots $(SIM_SLOTS) \
 	        timeout $(TIMEOUT) obj/sim +verilator+rand+reset+2 \
-	        +verilator+seed+$(SEED) $(call cov_run,$$run) +root=$(CURDIR) $$args) > $$out/$$run.log 2>&1 \
+	        +verilator+seed+$(SEED) $(call cov_run,$$run) +root=$(CURDIR) $$args > $$run.log 2>&1); } 2> $$out/$$run.cpu \
 	      && grep -Eq '$(PASS_LINE)' $$out/$$run.log; then \
 	      echo "PASS $$name" > $$out/$$run.result; \
 	    else \
@@ -220,7 +221,11 @@ $(BUILD)/test/%/results: FORCE
 	  if [ $$running -ge $(RUNJOBS) ]; then wait -n; running=$$((running - 1)); fi; \
 	done < $$out/order; \
 	wait; \
-	while read -r run args; do cat $$out/$$run.result >> $$out/results; done < $$out/runs
+	while read -r run args; do cat $$out/$$run.result >> $$out/results; done < $$out/runs; \
+	cpu() { cat "$$@" 2>/dev/null | awk '{ s += $$1 + $$2 } END { printf "%.0f", s }'; }; \
+	runs=$$(while read -r run args; do cat $$out/$$run.cpu 2>/dev/null; done < $$out/runs | cpu); \
+	echo "$*: CPU $$(cpu $$out/build.cpu) s build, $$(cpu $$out/prep.cpu) s prep, $$runs s in $$(wc -l < $$out/runs) runs" \
+	  > $$out/cpu
 
 # A testbench built alone, into BENCH_OUT/<name>, for runs outside make test
 BENCH_OUT ?= $(BUILD)/bench

@@ -392,13 +392,13 @@ and beside other work, and its peak memory is that of detailed routing.
      - pass, tables in flops, port delays on the unit's own tree,
        22 minutes
    * - lst_coinc
-     - 2.78 ns, not yet run at 2.7778 ns
-     - 23,085
-     - +1117.7 / +1266.8 ps
-     - +67.0 / +28.1 ps
+     - 2.7778 ns (360 MHz)
+     - 22,482
+     - +1250.7 / +1335.7 ps
+     - +46.3 / +40.6 ps
      - 0
-     - 8.5 GB
-     - pass
+     - 7.4 GB
+     - pass, map in flops, port delays on the unit's own tree, 65 minutes
    * - lst_expand_par
      - 2.78 ns, not yet run at 2.7778 ns
      - 28,256
@@ -1201,7 +1201,8 @@ compile of the minimal build's top-level bench took 1,595 s of wall time,
 and the evseq bench, now 40 runs, took 997 s to build, 345 s of them in
 Verilator's conversion.
 
-make gets one job per core, and a Verilator build runs two compiles. Every
+make gets one job per core, and the compiles under each Verilator build
+take their slots from make's jobserver, so ``VJOBS`` does not bound them. Every
 simulation of ``make test`` holds one of ``SIM_SLOTS`` lock files in the
 build folder (``dv/tests/sim_slot``) while it runs, so the simulations of
 all testbenches together never outnumber the cores, and CI lets one
