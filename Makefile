@@ -257,8 +257,9 @@ sby_tasks = $(shell awk '/^\[tasks\]/ { p = 1; next } /^\[/ { p = 0 } \
 ALL_PROOF_RUNS := $(foreach f,$(SBY_FILES),$(foreach t,$(or $(call sby_tasks,$f),-), \
   $(patsubst dv/formal/%.sby,%,$f)@$t))
 
-# The real-lane way tasks are the longest, at up to about 25 minutes each on
-# one core, so they start first and the short tasks fill the tail. CI names
+# The real-lane way tasks are the longest, 3 to 5 minutes each alone and up
+# to about 25 minutes beside the rest of CI, so they start first and the
+# short tasks fill the tail. CI names
 # formal-first ahead of its other goals to start them before the tests.
 FORMAL_FIRST := ways/lanes@%
 PROOF_RUNS   := $(filter $(FORMAL_FIRST),$(ALL_PROOF_RUNS)) \

@@ -358,8 +358,9 @@ builds a routing graph for every thread.
 The rows run at 2.78 ns (359.7 MHz) were made before the SDC was set to
 360 MHz exactly. They have not yet been run at 2.7778 ns and count as a miss
 of the 360 MHz clock until they are (pnr/period in the known issues). The
-layer search was laid out again at 2.7778 ns, with the two routing threads
-and beside other work, and its peak memory is that of detailed routing.
+layer search, lst_pse, lst_align and lst_coinc were laid out again at
+2.7778 ns, with the two routing threads and beside other work, and the peak
+memory of each is that of detailed routing.
 
 .. list-table:: Unit layouts (``make pnr-unit-<unit>``)
    :header-rows: 1

@@ -139,15 +139,17 @@ sample figures and the sizing of the minimal build, and `doc/signoff.rst`
 the proofs, mutants, coverage, layouts, syntheses and gate-level steps.
 
 Unit layouts (`make pnr-unit-<unit>`, ASAP7, WC and BC), one line each,
-with the figures in `doc/signoff.rst`. Every run below but the layer
-search's was made at 2.78 ns and not yet at 2.7778 ns, so none of them meets
-the 360 MHz clock until it is run again:
+with the figures in `doc/signoff.rst`. The runs of lst_pse, lst_align,
+lst_coinc and lst_project_search were made at 360 MHz (2.7778 ns) with the
+port delays on the unit's own clock tree. The others were made at 2.78 ns
+and not yet at 2.7778 ns, so none of them meets the 360 MHz clock until it
+is run again:
 
-- lst_pse, lst_align: pass, on runs made with their tables on pins.
-- lst_coinc, lst_expand_par: pass.
-- lst_project_search: pass at 360 MHz on the final RTL, with the port
-  delays on its own clock tree (setup +603.3 ps at WC, hold +28.1 ps at BC,
-  0 DRC).
+- lst_pse, lst_align, lst_coinc: pass at 360 MHz, with their tables or map
+  in flops (setup +949.5 ps at WC and hold +34.3 ps at BC at worst, 0 DRC).
+- lst_project_search: pass at 360 MHz (setup +603.3 ps at WC, hold
+  +28.1 ps at BC, 0 DRC).
+- lst_expand_par: pass at 2.78 ns.
 - lst_store at 10 readers on 3 copies: not finished. It passed clock tree
   synthesis and global routing (setup +217.1 ps at WC, no hold violation)
   and was stopped in detailed routing.
@@ -172,8 +174,9 @@ there still runs under `make test` but does not fail the target.
 
 - pnr/units, pnr/store, pnr/macro-corners: the layouts above that have not
   passed, and macro Liberty views with one typical corner.
-- pnr/period: every layout above but the layer search's, and every
-  synthesis, was run at 2.78 ns (359.7 MHz) and not yet at 2.7778 ns.
+- pnr/period: the layouts of lst_expand_par, lst_store, lst_expand,
+  lst_project_way and lst_project, and every synthesis, were run at 2.78 ns
+  (359.7 MHz) and not yet at 2.7778 ns.
 - syn/full-size: both full-size syntheses were made on an earlier RTL, before
   the current lst_ingest and lst_evseq among other changes.
 - syn/netlist-default, syn/netlist-full-memory: both gate-level tops run at
