@@ -709,43 +709,45 @@ and ``make synth-unit-top_minimal`` that of the minimal build (ASAP7, WC
 corner, before placement, data pins only, reset arcs cut). Each unit keeps
 one level of hierarchy so that the report can name it.
 
-Every synthesis figure below was taken at 2.78 ns (359.7 MHz), before the
-SDC was set to 360 MHz exactly, and has not yet been run at 2.7778 ns. The
-slack figures count as a miss of the 360 MHz clock until the runs are
-repeated (pnr/period).
-
-Both full-size runs were made on an RTL that later changes have passed:
-lst_evseq keeps a buffer's owning tag after its event has left,
-lst_seed_table resets its slot state, lst_deal opens a way from its own
-backlog count, lst_store is split into fill, read-copy and seed-list units,
-the sequencer's version rule compares open order, and the layer search has
-lost its check-only pins. Each of these is small beside its unit
-(syn/full-size in the known issues).
+``make synth`` was run at 360 MHz (2.7778 ns) on the current RTL, with
+``make netlist-test`` beside it. ``make
+synth-unit-top_minimal`` and every ``make synth-unit-<unit>`` figure were
+taken at 2.78 ns (359.7 MHz), before the SDC was set to 360 MHz exactly, and
+count as a miss of the 360 MHz clock until they are repeated (pnr/period).
+The minimal build's run was also made on an RTL that later changes have
+passed, among them the current buffer rule of lst_evseq and the close in the
+word's own cycle of lst_ingest (syn/full-size in the known issues).
 
 .. list-table:: Full-size synthesis
    :header-rows: 1
 
    * - Build
      - Run
+     - Period
      - Cells
      - Macros
      - Area
-     - Worst setup slack WC at 2.78 ns
+     - Worst setup slack WC
      - Wall time
+     - Peak memory
    * - Default
      - ``make synth``
-     - 1,603,466
+     - 2.7778 ns, current RTL
+     - 1,609,727
      - 126
-     - 257,420.1 um2
-     - +381.8 ps, no failing endpoint
-     - 2 h 31 min
+     - 257,987.3 um2
+     - +363.8 ps, no failing endpoint
+     - 1 h 5 min
+     - 7.0 GB
    * - Minimal
      - ``make synth-unit-top_minimal``
+     - 2.78 ns, earlier RTL
      - 2,250,453
      - 238
      - 363,863.5 um2
      - +727.4 ps, no failing endpoint
      - 3 h 6 min
+     -
 
 
 The default build per unit, with the instances of each unit summed (area
@@ -759,97 +761,97 @@ includes the macros):
      - Cells
      - Macros
      - Area
-     - Worst setup slack WC at 2.78 ns
+     - Worst setup slack WC
    * - lst_ingest
      - 6
-     - 7,234
+     - 7,256
      - 0
-     - 998.4 um2
-     - +829.5 ps
+     - 979.3 um2
+     - +638.0 ps
    * - lst_store
      - 6
-     - 120,198
+     - 120,307
      - 68
-     - 38,368.5 um2
-     - +1062.2 ps
+     - 38,377.2 um2
+     - +1166.7 ps
    * - lst_evseq
      - 1
-     - 6,995
+     - 7,562
      - 0
-     - 884.4 um2
-     - +1170.9 ps
+     - 933.7 um2
+     - +1006.7 ps
    * - lst_engine, own logic
      - 2
-     - 83,196
+     - 84,342
      - 0
-     - 11,796.6 um2
-     - +1410.2 ps
+     - 11,853.3 um2
+     - +1535.1 ps
    * - lst_align
      - 2
      - 26,058
      - 0
      - 2,913.7 um2
-     - +1443.2 ps
+     - +1441.0 ps
    * - lst_coinc
      - 2
-     - 142,234
+     - 142,187
      - 0
-     - 13,696.1 um2
-     - +1936.4 ps
+     - 13,660.7 um2
+     - +1858.5 ps
    * - lst_pse
      - 8
-     - 12,904
+     - 16,280
      - 0
-     - 2,142.8 um2
-     - +1929.1 ps
+     - 2,461.7 um2
+     - +1921.4 ps
    * - lst_expand
      - 8
-     - 488,475
+     - 489,904
      - 24
-     - 71,508.8 um2
-     - +1255.9 ps
+     - 71,636.3 um2
+     - +1278.0 ps
    * - lst_expand_par
      - 2
-     - 51,724
+     - 51,198
      - 0
-     - 6,461.7 um2
-     - +1268.9 ps
+     - 6,420.4 um2
+     - +1281.8 ps
    * - lst_project
      - 2
-     - 113,193
+     - 115,167
      - 8
-     - 16,739.9 um2
-     - +1532.7 ps
+     - 16,911.1 um2
+     - +1601.1 ps
    * - lst_fit
      - 1
-     - 300,396
+     - 300,521
      - 8
-     - 51,648.1 um2
-     - +677.4 ps
+     - 51,696.3 um2
+     - +674.9 ps
    * - lst_dedup
      - 1
-     - 204,039
+     - 201,660
      - 9
-     - 31,471.1 um2
-     - +1711.7 ps
+     - 31,292.5 um2
+     - +1730.4 ps
    * - lst_egress
      - 1
      - 5,163
      - 9
-     - 3,271.8 um2
-     - +1726.4 ps
+     - 3,271.6 um2
+     - +1724.7 ps
    * - lst_csr
      - 1
-     - 41,632
+     - 42,097
      - 0
-     - 5,515.0 um2
-     - +717.5 ps
+     - 5,576.5 um2
+     - +767.2 ps
    * - lst_top, own logic
      - 1
      - 25
      - 0
      - 3.3 um2
-     - +381.8 ps
+     - +363.8 ps
 
 
 The minimal build per unit. Its fit and dedup units keep only what the
@@ -1078,10 +1080,11 @@ timing blocks left out.
 
 Each step also runs alone as ``make netlist-<step> NETLIST_TOP=<top>``
 (steps ``synth``, ``rtl``, ``flat``, ``gate`` and ``xcheck``, tops
-``netlist`` and ``netlist_full``). The figures below were taken that way,
-one step at a time, beside CI runs and other syntheses.
+``netlist`` and ``netlist_full``). The figures below come from one run of
+``make netlist-test`` on the current RTL, which passed all 11 steps in
+1 h 58 min, beside a full-size synthesis and a unit layout.
 
-.. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST``, on the current RTL
+.. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST``
    :header-rows: 1
    :widths: 34 40 13 13
 
@@ -1090,24 +1093,24 @@ one step at a time, beside CI runs and other syntheses.
      - Wall time
      - Peak memory
    * - Synthesis, flow of ``syn/``, flat
-     - 537,719 cells, 8 fakeregfile_128x64 macros
-     - 34 min 25 s
+     - 541,889 cells, 8 fakeregfile_128x64 macros
+     - 19 min 42 s
      - 2.3 GB
    * - Case on the RTL, Verilator
      - 4,429 testbench checks and 48 model checks passed
-     - Verilator 22 s, compile 164 s, run 2.1 s
+     - Verilator 13 s, compile 89 s, run 1.4 s
      - 0.7 GB (compile)
    * - Cells replaced by their functions, Yosys
      - one module with the eight macro models
-     - read 109 s, flatten 139 s
-     - 4.6 GB (read)
+     - read 72 s, flatten 120 s
+     - 4.7 GB (read)
    * - Case on the netlist, Verilator
      - 4,429 testbench checks and 48 model checks passed
-     - Verilator 477 s, compile 733 s, run 231 s
+     - Verilator 318 s, compile 222 s, run 82 s
      - 5.5 GB (Verilator)
    * - Reset from X, Icarus 13
      - every control output known in cycles 1 to 4
-     - build 130 s, run 146 s
+     - build 46 s, run 42 s
      - 5.6 GB (build)
 
 .. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST_FULL``
@@ -1118,32 +1121,26 @@ one step at a time, beside CI runs and other syntheses.
      - Result
      - Wall time
      - Peak memory
-   * - Synthesis, flow of ``syn/``, flat, current RTL
-     - 833,902 cells, 8 fakeram7_64x256 and 8 fakeregfile_128x64 macros
-     - 92 min 36 s
+   * - Synthesis, flow of ``syn/``, flat
+     - 835,082 cells, 8 fakeram7_64x256 and 8 fakeregfile_128x64 macros
+     - 40 min 36 s
      - 3.5 GB
-   * - Case on the RTL, Verilator, current RTL
+   * - Case on the RTL, Verilator
      - 4,261 testbench checks and 48 model checks passed
-     - Verilator 19 s, compile 176 s, run 2.2 s
+     - Verilator 10 s, compile 90 s, run 1.6 s
      - 0.7 GB (compile)
-   * - Cells replaced by their functions, Yosys, current RTL
+   * - Cells replaced by their functions, Yosys
      - one module with the sixteen macro models
-     - read 229 s, flatten 255 s
+     - read 82 s, flatten 154 s
      - 7.0 GB (read)
-   * - Case on the netlist, Verilator, earlier RTL
+   * - Case on the netlist, Verilator
      - 4,261 testbench checks and 48 model checks passed
-     - Verilator 557 s, compile 311 s, run 108 s
-     - 9.8 GB (Verilator)
-   * - Reset from X, Icarus 13, earlier RTL
+     - Verilator 529 s, compile 402 s, run 121 s
+     - 10.1 GB (Verilator)
+   * - Reset from X, Icarus 13
      - every control output known in cycles 1 to 4
-     - build 55 s, run 51 s
-     - 8.5 GB (build)
-
-The last two steps at ``CFG_NETLIST_FULL`` were run on the RTL before the
-current sequencing rules of lst_ingest and lst_evseq. On the current RTL
-they were stopped before they finished, to leave the machine to the timed
-CI run, so the netlist of the current RTL at this size has not been
-simulated.
+     - build 68 s, run 58 s
+     - 8.7 GB (build)
 
 ``CFG_NETLIST`` keeps the stages of the minimal build at 64 bins, 8 roads, a
 32-bin window, 8 hits and 16 candidates, with two lanes, one projection way
