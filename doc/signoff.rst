@@ -282,14 +282,12 @@ Rows p30 to p36 show that the checks of a store copy with one reader, the
 table lookup rule of every copy and the read checks of the layer search's
 checker can fail. The first four change a copy of lst_store_copy and run
 against the store bench, the last three change the store model of the
-projection way bench. Each is killed by the check below. Rows p01 to p36
-were all killed in the timed CI run.
+projection way bench. Each is killed by the check below.
 
 Row p37 drops the layer term of the unconfirmed-owner rule in lst_evseq, so
 that a header from the owner's opening layer also takes the buffer at any
 distance. Every evseq run but evseq/opener_resync passes with this fault.
-The row was added after the timed CI run and was killed by
-evseq/opener_resync in a run of its own (``make mutants MUTANTS=p37``).
+Rows p01 to p37 were all killed in the timed CI run.
 
 .. list-table::
    :header-rows: 1
@@ -335,8 +333,8 @@ read copies of a bank serving at once, ways of both engines reading at once,
 two items dealt in one cycle, a seed hit's items in two ways and a way
 stalled while another moves.
 
-The timed CI run gave 99.8% of lines (2,659 of 2,663) and 98.6% of branches
-(1,071 of 1,086) over the runs of all five builds and the unit tests, with
+The timed CI run gave 99.9% of lines (2,688 of 2,692) and 98.6% of branches
+(1,070 of 1,085) over the runs of all five builds and the unit tests, with
 every cover point hit.
 
 Layout
@@ -1175,29 +1173,58 @@ with nothing else running on the 8 cores.
      - Finished after
      - Contents
    * - ``make lint``
-     - 49 s
+     - 29 s
      - five builds
    * - ``make elab``
-     - 179 s
+     - 84 s
      - five builds
    * - ``make coverage``
-     - 2,810 s
+     - 1,559 s
      - the runs of ``make test``
    * - ``make test``
-     - 3,273 s
-     - 317 runs
+     - 1,849 s
+     - 336 runs
    * - ``make formal``
-     - 3,834 s
+     - 2,173 s
      - 37 tasks
    * - ``make mutants``
-     - 4,199 s
-     - 73 rows
+     - 2,441 s
+     - 74 rows
 
-make took 4,199 s, over the hour that a run may take (ci/time), and the run
-used 30,354 CPU seconds of user time and 1,399 of system time. The C++
-compile of the minimal build's top-level bench took 1,595 s of wall time,
-and the evseq bench, now 40 runs, took 997 s to build, 345 s of them in
-Verilator's conversion.
+make took 2,441 s (41 minutes), within the hour that a run may take but
+over the half hour that the requirements aim at (ci/time). The run used
+15,885 CPU seconds of user time and 1,162 of system time. ``make test``
+prints the CPU time of each testbench, and the mutant rows print their own:
+
+.. list-table:: CPU seconds of the timed run (user and system)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - CPU
+     - Largest share
+   * - Testbench builds, 21 benches
+     - 3,801
+     - top and top_minimal, 528 and 527
+   * - Case generation of the top-level benches
+     - 562
+     - top, 261
+   * - Simulations, 336 runs
+     - 3,354
+     - top_minimal, 1,542 in 89 runs
+   * - Mutant rows, 74
+     - 5,873
+     - builds, 5,458 (p08 alone 926)
+
+The remaining 3,457 CPU seconds went to the proofs, lint, elab and the
+coverage report. Timed one task at a time beside other work, the 37 proofs
+took about 3,500 CPU seconds, so the split between these is not known
+exactly. The
+evseq bench builds in 28 CPU seconds, because its tests are static methods
+of one class and its per-cycle scoreboard is one process. Verilator copies a
+module-level task into every place that calls it, and the earlier bench,
+with the scoreboard in a task called from 241 places, took about 600 CPU
+seconds to build, once for make test and once for each of its mutant rows.
 
 make gets one job per core, and the compiles under each Verilator build
 take their slots from make's jobserver, so ``VJOBS`` does not bound them. Every

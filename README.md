@@ -121,14 +121,14 @@ Verilog 13 for `make netlist-test`.
 | Fitted parameters within one LSB of the double-precision fit | 99.9% of tracks | 100% (36,863 of 36,863) | no fitter | `make test`: `fits within` line of top/sample_2000 and top/sample_2000_spread |
 | Straight-line example of the reference documents (KA=27, KB=30, KC=3 and KA=5, KB=8, KC=3 traced to bin 4) | reproduced | passes | | `make test`: top/straight_example |
 | Lint and elaboration | clean | clean | clean | `make lint`, `make elab` |
-| Line and branch coverage, cover points | 90%, every point hit | 99.8% of lines (2,659 of 2,663), 98.6% of branches (1,071 of 1,086), every cover point hit, over all five builds and the unit tests | same figure | `make coverage` |
-| Drawn one-line mutants | 30, at most two waived | 30 live rows: 28 killed, m26 proved equivalent by eqy, m04 waived; all 36 placed rows of the timed run killed, p21 to p36 being deliberate test bugs of the testbench's and checkers' own checks, and p37, added since, killed in a run of its own | one table | `make mutants` |
+| Line and branch coverage, cover points | 90%, every point hit | 99.9% of lines (2,688 of 2,692), 98.6% of branches (1,070 of 1,085), every cover point hit, over all five builds and the unit tests | same figure | `make coverage` |
+| Drawn one-line mutants | 30, at most two waived | 30 live rows: 28 killed, m26 proved equivalent by eqy, m04 waived; all 37 placed rows killed, p21 to p36 being deliberate test bugs of the testbench's and checkers' own checks | one table | `make mutants` |
 | Proofs at small sizes | proved, a bounded proof with its depth | every task passes; two are bounded (engine gap at depth 36, real-lane ways at depth 32), see `doc/signoff.rst` | the same proofs | `make formal` |
 | Completion bound at the ports, events with the output ready throughout | as specified in `doc/interface.rst` (Completion bound) | no checked event over it (87 events in top/stress_lag_plain, least margin 29 cycles; least margin 5 cycles in top/bound_skip and 25 in top/bound_refused) | no checked event over it (least margin 4 cycles in top_minimal/bound_skip and 25 in top_minimal/bound_refused) | `make test`: the `completion bound` line of each run |
 | Unit layouts at `CFG_LAYOUT` | every net routed, 0 router DRC, no negative slack at WC and BC | not met, see the lines below | | `make pnr-unit-<unit>` |
 | Gate-level test | one top-level test on the netlist, every control output known after reset from X | passes at `CFG_NETLIST_FULL` (the default build's stages at reduced sizes, 835,082 cells, syn/netlist-full-memory) | passes at `CFG_NETLIST` (this build's stages at reduced sizes, 541,889 cells) | `make netlist-test`, all 11 steps in one run |
 | Full-size synthesis at 360 MHz | no failing endpoint | met: 1,609,727 cells, +363.8 ps worst setup slack at WC | not met: at 2.78 ns, not yet run at 2.7778 ns, 2,250,453 cells, +727.4 ps, on an earlier RTL (syn/full-size) | `make synth`, `make synth-unit-top_minimal` |
-| CI wall time on 8 cores | aimed at half an hour, at most an hour | not met: make took 4,199 s (70 min) in the timed run on a clean clone, over the hour (ci/time) | one run for both builds | `.ci/run` |
+| CI wall time on 8 cores | aimed at half an hour, at most an hour | within the hour, over the aim: make took 2,441 s (41 min) in the timed run on a clean clone (ci/time) | one run for both builds | `.ci/run` |
 
 The sample runs are sample_2000 (2,000 events at 48 hits per layer and 20
 tracks) and sample_2000_spread (the same events with every link spreading
@@ -203,8 +203,8 @@ there still runs under `make test` but does not fail the target.
 - dv/weak-checks, rtl/hier-asserts: checks that stay weaker than they read.
 - rtl/long-files: every RTL file is under the split rule, but the prediction
   formula and the saturation helpers are still written once per unit.
-- ci/time: the timed `.ci/run` took 4,199 s of make on 8 cores, over the
-  hour that a run may take.
+- ci/time: the timed `.ci/run` took 2,441 s of make on 8 cores, within
+  the hour but over the half hour aimed at.
 
 No line is a hang. In two stated cases of spec/tag-recovery an event goes
 out with no flag while one layer's words belong to another event, which an
