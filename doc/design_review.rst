@@ -214,12 +214,10 @@ run and every proof task passed.
      - ``make pnr`` (outside CI): pnr-unit-pse, pnr-unit-align and
        pnr-unit-coinc, routed with no DRC violation and positive setup and
        hold slack at both corners.
-     - pnr-unit-pse, pnr-unit-align and pnr-unit-coinc pass. pse and align
-       were routed with their tables on pins, before the layout tops held
-       them in flops. pnr-unit-expand was stopped twice in detailed routing
-       by the out-of-memory killer, and the other units are under R19
-       (pnr/units, pnr/store). These runs were made at 2.78 ns and not yet
-       at 2.7778 ns (pnr/period).
+     - pnr-unit-pse, pnr-unit-align and pnr-unit-coinc pass at 2.7778 ns,
+       with their tables or map in flops. pnr-unit-expand was stopped twice
+       in detailed routing by the out-of-memory killer, at 2.78 ns, and the
+       other units are under R19 (pnr/units, pnr/store, pnr/period).
    * - S1. A commit that changes only the road map also swapped the fit
        banks, moving the fitter to an unwritten or stale bank with no flag.
      - high
@@ -430,8 +428,8 @@ run and every proof task passed.
      - pnr-unit-expand_par passes on the landed stage (28,256 cells, no
        negative slack, 0 DRC). pnr-unit-store routed with 0 DRC and 36,662
        cells at 8 readers on 2 copies, before the two-hit reads, and missed
-       hold at BC by 5.8 ps. It has not been run at the minimal build's 10
-       readers on 3 copies (pnr/store). synth-unit-project_way gives 58,647
+       hold at BC by 5.8 ps. At the minimal build's 10 readers on 3 copies
+       it was stopped in detailed routing (pnr/store). synth-unit-project_way gives 58,647
        cells on the landed way (R28). The 10-reader store synthesizes to
        38,396 cells. pnr-unit-project_search passes (7,674 cells, 0 DRC, no
        negative slack). pnr-unit-project_way stopped twice in hold repair at

@@ -185,8 +185,8 @@ read on all three copies at once. The lanes have handed out their last item
 after 127 cycles (tag 123) and 107 cycles (tag 20), and the remaining 73 and
 90 cycles are projection taking hits, with no other stage holding work.
 
-The 16-cycle margin needs tag 123 down by at least 13 cycles and tag 20 by
-at least 17. A structural change that removes the parity bank as the limit,
+The 16-cycle margin needs tag 123 down by at least 12 cycles and tag 20 by
+at least 16. A structural change that removes the parity bank as the limit,
 rather than another copy of it, is to store a bin's chain two hits to a
 word, so that one bank access returns two hits of the same bin. The
 searches already take two hits a cycle. From the figures above, the bank
@@ -258,10 +258,10 @@ column.
      - 115.5 / 192 cycles
      - 115.5 / 192 cycles
    * - Narrowest window, least margin to the k+2 header, A / B
-     - 300, 160 / 146 cycles
-     - 209, 70 / 57 cycles
-     - 300, 91 / 108 cycles
-     - 209, 3 / 17 cycles
+     - 301, 161 / 147 cycles
+     - 210, 71 / 58 cycles
+     - 301, 92 / 109 cycles
+     - 210, 4 / 18 cycles
    * - Slowest event of A: loop, lanes after the loop, projection and drain
      - 63, 52, 27 cycles
      - 63, 52, 27 cycles
@@ -304,8 +304,8 @@ specification's read set, and the runs print both (``PERF model engine`` and
 ``PERF engine`` lines). The margin is counted at the ports, from the release
 to the first header of event k+2 on any link.
 The sizing aims at 16 cycles of margin on every event. The run
-top_minimal/sample_2000_spread falls short of that on engine A (3 cycles,
-event tag 123), and event tag 20 of engine A is released 1 cycle after the
+top_minimal/sample_2000_spread falls short of that on engine A (4 cycles,
+event tag 123), and event tag 20 of engine A is released in the cycle of the
 k+2 header at the ports. It is not cut because ingest takes a header a few
 cycles after the port.
 
@@ -362,7 +362,7 @@ table holds the shipped values.
    * - P = 6, C = 3 (shipped)
      - 0 / 0
      - 210 / 192
-     - 3 / 17, one release 1 cycle after the header
+     - 4 / 18, one release in the cycle of the header
    * - P = 6, C = 3, 3, 4, 4, 3, 3
      - 0 / 0
      - 214 / 180
@@ -393,7 +393,10 @@ table holds the shipped values.
      - 1 / 2
 
 
-In the spread run a cut caps start to release near 219 cycles. No pair
+The shipped row gives the timed CI run. The other rows were measured on
+the RTL before ingest presented a close in the cycle of its word, and the
+shipped row's margins were one cycle smaller then. In the spread run a cut
+caps start to release near 219 cycles. No pair
 reaches 16 cycles of margin on every event. The shipped pair is the
 smallest with no cut.
 

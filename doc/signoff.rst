@@ -286,7 +286,8 @@ projection way bench. Each is killed by the check below.
 
 Row p37 drops the layer term of the unconfirmed-owner rule in lst_evseq, so
 that a header from the owner's opening layer also takes the buffer at any
-distance. Every evseq run but evseq/opener_resync passes with this fault.
+distance. Of the 40 evseq runs, only evseq/opener_resync failed on a copy with this
+fault.
 Rows p01 to p37 were all killed in the timed CI run.
 
 .. list-table::
@@ -396,7 +397,7 @@ memory of each is that of detailed routing.
      - +1250.7 / +1335.7 ps
      - +46.3 / +40.6 ps
      - 0
-     - 7.4 GB
+     - 7.7 GB
      - pass, map in flops, port delays on the unit's own tree, 65 minutes
    * - lst_expand_par
      - 2.78 ns, not yet run at 2.7778 ns
@@ -736,7 +737,7 @@ word's own cycle of lst_ingest (syn/full-size in the known issues).
      - 257,987.3 um2
      - +363.8 ps, no failing endpoint
      - 1 h 5 min
-     - 7.0 GB
+     - 7.4 GB
    * - Minimal
      - ``make synth-unit-top_minimal``
      - 2.78 ns, earlier RTL
@@ -1080,7 +1081,7 @@ Each step also runs alone as ``make netlist-<step> NETLIST_TOP=<top>``
 (steps ``synth``, ``rtl``, ``flat``, ``gate`` and ``xcheck``, tops
 ``netlist`` and ``netlist_full``). The figures below come from one run of
 ``make netlist-test`` on the current RTL, which passed all 11 steps in
-1 h 58 min, beside a full-size synthesis and a unit layout.
+1 h 42 min, beside a full-size synthesis and a unit layout.
 
 .. list-table:: ``make netlist-test`` steps at ``CFG_NETLIST``
    :header-rows: 1
@@ -1143,7 +1144,7 @@ Each step also runs alone as ``make netlist-<step> NETLIST_TOP=<top>``
 ``CFG_NETLIST`` keeps the stages of the minimal build at 64 bins, 8 roads, a
 32-bin window, 8 hits and 16 candidates, with two lanes, one projection way
 and one read copy per layer, the smallest sizes that hold the case
-``netlist_seed_duplicates``. The netlist still has 538,342 cells, because the
+``netlist_seed_duplicates``. The netlist still has 541,889 cells, because the
 seed-parameter and projection multipliers, the tables and the item buffers
 keep their widths at any size. With the reset left out, on a scratch copy of
 the bench, ``m_trk_tvalid`` and ``m_trk_tlast`` stay X and the check fails.
@@ -1154,7 +1155,7 @@ case ``netlist_fit_duplicates`` loads coefficients into every fit set, so the
 fitted parameters of all 10 tracks move off the seed parameters, the R-z
 filter drops 18 triplets and duplicate removal removes 10 candidates.
 ``dv/netlist/netlist_case.py`` fails the case when a stage changes nothing.
-The netlist has 833,680 cells, because the fitter's multipliers and the R-z
+The netlist has 835,082 cells, because the fitter's multipliers and the R-z
 products keep their widths at any size, so its steps need about 10 GB of
 free memory. Its flattening in a single Yosys run, with scope cells, was
 killed by the out-of-memory killer at 8.0 GB beside a layout.
@@ -1203,7 +1204,7 @@ prints the CPU time of each testbench, and the mutant rows print their own:
    * - Part
      - CPU
      - Largest share
-   * - Testbench builds, 21 benches
+   * - Testbench builds, 20 benches
      - 3,801
      - top and top_minimal, 528 and 527
    * - Case generation of the top-level benches
@@ -1217,14 +1218,13 @@ prints the CPU time of each testbench, and the mutant rows print their own:
      - builds, 5,458 (p08 alone 926)
 
 The remaining 3,457 CPU seconds went to the proofs, lint, elab and the
-coverage report. Timed one task at a time beside other work, the 37 proofs
-took about 3,500 CPU seconds, so the split between these is not known
-exactly. The
+coverage report. The split between these was not measured. The 37 proof
+tasks took 3,668 s of wall time together, with more processes than cores. The
 evseq bench builds in 28 CPU seconds, because its tests are static methods
 of one class and its per-cycle scoreboard is one process. Verilator copies a
 module-level task into every place that calls it, and the earlier bench,
-with the scoreboard in a task called from 241 places, took about 600 CPU
-seconds to build, once for make test and once for each of its mutant rows.
+with the scoreboard in a task called from 241 places, took 551 and 602 CPU
+seconds in two builds of its own, once for make test and once for each of its mutant rows.
 
 make gets one job per core, and the compiles under each Verilator build
 take their slots from make's jobserver, so ``VJOBS`` does not bound them. Every

@@ -162,10 +162,10 @@ is run again:
   +675.5 ps) but has not been routed.
 
 No unit layout has a clock uncertainty, so no hold slack above includes a
-margin for jitter. The lst_project_search and lst_project runs on their own
-clock tree refer the port delays to one of the unit's own flops, so their
-hold slacks include no margin for skew between units either. The other runs
-time the port delays from the ideal clock edge.
+margin for jitter. The lst_pse, lst_align, lst_coinc, lst_project_search and lst_project
+runs on their own clock tree refer the port delays to one of the unit's own
+flops, so their hold slacks include no margin for skew between units
+either. The other runs time the port delays from the ideal clock edge.
 
 ## Known issues
 
@@ -191,11 +191,11 @@ there still runs under `make test` but does not fail the target.
 - perf/loop-rate: counted where the seed hits leave the lanes, the loop rate
   is 0.54 to 0.59 against 0.95.
 - perf/minimal-margin: the minimal build's least margin to the k+2 header is
-  3 cycles against the 16 aimed at.
-- spec/tag-recovery: the buffer rule loses events in stated cases, such as
-  an outage of 236 to 254 events (mod 256) on every link or a link lagging
-  by two or more events, and in two stated cases an event goes out with no
-  flag while one layer's words belong to another event.
+  4 cycles against the 16 aimed at.
+- spec/tag-recovery: the buffer rule cuts or loses events in stated cases,
+  such as an outage of 236 to 254 events (mod 256) on every link or a link
+  lagging by two or more events, and in two stated cases an event goes out
+  with no flag while one layer's words belong to another event.
 - spec/stopped-link: while a link is stopped behind a commit, the shadow
   stays protected and table writes are refused.
 - spec/completion-bound: the completion bound was composed by reading the
