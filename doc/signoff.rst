@@ -708,14 +708,11 @@ and ``make synth-unit-top_minimal`` that of the minimal build (ASAP7, WC
 corner, before placement, data pins only, reset arcs cut). Each unit keeps
 one level of hierarchy so that the report can name it.
 
-``make synth`` was run at 360 MHz (2.7778 ns) on the current RTL, with
-``make netlist-test`` beside it. ``make
-synth-unit-top_minimal`` and every ``make synth-unit-<unit>`` figure were
+Both runs were made at 360 MHz (2.7778 ns) on the current RTL, ``make
+synth`` with ``make netlist-test`` beside it and ``make
+synth-unit-top_minimal`` alone. Every ``make synth-unit-<unit>`` figure was
 taken at 2.78 ns (359.7 MHz), before the SDC was set to 360 MHz exactly, and
-count as a miss of the 360 MHz clock until they are repeated (pnr/period).
-The minimal build's run was also made on an RTL that later changes have
-passed, among them the current buffer rule of lst_evseq and the close in the
-word's own cycle of lst_ingest (syn/full-size in the known issues).
+counts as a miss of the 360 MHz clock until it is repeated (pnr/period).
 
 .. list-table:: Full-size synthesis
    :header-rows: 1
@@ -740,13 +737,13 @@ word's own cycle of lst_ingest (syn/full-size in the known issues).
      - 7.4 GB
    * - Minimal
      - ``make synth-unit-top_minimal``
-     - 2.78 ns, earlier RTL
-     - 2,250,453
+     - 2.7778 ns, current RTL
+     - 2,245,562
      - 238
-     - 363,863.5 um2
-     - +727.4 ps, no failing endpoint
-     - 3 h 6 min
-     -
+     - 363,428.3 um2
+     - +670.4 ps, no failing endpoint
+     - 1 h 36 min
+     - 10.1 GB
 
 
 The default build per unit, with the instances of each unit summed (area
@@ -865,109 +862,108 @@ and emission stay):
      - Cells
      - Macros
      - Area
-     - Worst setup slack WC at 2.78 ns
+     - Worst setup slack WC
    * - lst_ingest
      - 6
-     - 7,514
+     - 7,000
      - 0
-     - 1,026.6 um2
-     - +727.4 ps
+     - 941.9 um2
+     - +670.4 ps
    * - lst_store
      - 6
-     - 222,636
+     - 222,639
      - 148
-     - 77,991.9 um2
-     - +1157.3 ps
+     - 78,003.4 um2
+     - +1104.8 ps
    * - lst_evseq
      - 1
-     - 6,814
+     - 7,697
      - 0
-     - 856.1 um2
-     - +1058.1 ps
+     - 939.3 um2
+     - +1068.7 ps
    * - lst_engine, own logic
      - 2
-     - 241,693
+     - 239,956
      - 0
-     - 32,578.0 um2
-     - +1089.9 ps
+     - 32,363.2 um2
+     - +1146.5 ps
    * - lst_align
      - 2
-     - 26,938
+     - 27,594
      - 0
-     - 2,981.5 um2
-     - +1546.5 ps
+     - 3,021.5 um2
+     - +1498.2 ps
    * - lst_coinc
      - 2
-     - 141,873
+     - 142,593
      - 0
-     - 13,652.9 um2
-     - +1958.8 ps
+     - 13,696.8 um2
+     - +1925.7 ps
    * - lst_pse
      - 8
-     - 12,800
+     - 12,408
      - 0
-     - 2,067.8 um2
-     - +1900.2 ps
+     - 2,027.6 um2
+     - +1924.7 ps
    * - lst_expand
      - 8
-     - 442,608
+     - 445,231
      - 24
-     - 66,179.0 um2
-     - +1405.0 ps
+     - 66,544.8 um2
+     - +1252.2 ps
    * - lst_expand_par
      - 2
-     - 301,484
+     - 300,846
      - 0
-     - 37,850.0 um2
-     - +1057.3 ps
+     - 37,813.8 um2
+     - +1114.7 ps
    * - lst_project
      - 2
-     - 671,992
+     - 667,031
      - 48
-     - 98,753.3 um2
-     - +1493.7 ps
+     - 98,214.3 um2
+     - +1458.3 ps
    * - lst_fit
      - 1
      - 3,910
      - 0
      - 692.8 um2
-     - +2036.9 ps
+     - +2025.4 ps
    * - lst_dedup
      - 1
-     - 123,366
+     - 122,639
      - 9
-     - 20,424.5 um2
-     - +1710.9 ps
+     - 20,385.4 um2
+     - +1669.4 ps
    * - lst_egress
      - 1
      - 5,163
      - 9
-     - 3,271.8 um2
-     - +1726.4 ps
+     - 3,271.6 um2
+     - +1724.7 ps
    * - lst_csr
      - 1
-     - 41,637
+     - 40,830
      - 0
-     - 5,534.0 um2
-     - +1009.8 ps
-   * - lst_top, own logic
+     - 5,508.7 um2
+     - +896.8 ps
+   * - lst_top_minimal, own logic
      - 1
      - 25
      - 0
      - 3.3 um2
-     - +752.6 ps
+     - +765.9 ps
 
-
-The minimal build's worst path runs from layer 1's header tag through the
-sequencer's header resolution to layer 3's table version (+727.4 ps), and
-its worst projection path from a layer search's issue pointer to a store
-register file's read address (+1493.7 ps).
+The minimal build's worst path runs from layer 2's header tag through the
+sequencer's header resolution to the same layer's table version
+(+670.4 ps), and its worst projection path from a layer search's issue
+pointer to a store copy's lookup buffer (+1104.8 ps).
 
 In the default build the worst path of the whole design runs from the
 fitter's bank select through the register read mux to ``pslverr``, which is
 timed against an output delay of a quarter period. The worst engine path
 runs from a lane's triplet queue pointer through the deal to the seed
-table's truncation flags (+1410.2 ps).
+table's truncation flags (+1535.1 ps).
 
 ``make synth-unit-<unit>`` gives synthesis and pre-placement timing of one
 unit at ``CFG_LAYOUT`` (WC corner). No run has a failing endpoint at

@@ -127,7 +127,7 @@ Verilog 13 for `make netlist-test`.
 | Completion bound at the ports, events with the output ready throughout | as specified in `doc/interface.rst` (Completion bound) | no checked event over it (87 events in top/stress_lag_plain, least margin 29 cycles; least margin 5 cycles in top/bound_skip and 25 in top/bound_refused) | no checked event over it (least margin 4 cycles in top_minimal/bound_skip and 25 in top_minimal/bound_refused) | `make test`: the `completion bound` line of each run |
 | Unit layouts at `CFG_LAYOUT` | every net routed, 0 router DRC, no negative slack at WC and BC | not met, see the lines below | | `make pnr-unit-<unit>` |
 | Gate-level test | one top-level test on the netlist, every control output known after reset from X | passes at `CFG_NETLIST_FULL` (the default build's stages at reduced sizes, 835,082 cells, syn/netlist-full-memory) | passes at `CFG_NETLIST` (this build's stages at reduced sizes, 541,889 cells) | `make netlist-test`, all 11 steps in one run |
-| Full-size synthesis at 360 MHz | no failing endpoint | met: 1,609,727 cells, +363.8 ps worst setup slack at WC | not met: at 2.78 ns, not yet run at 2.7778 ns, 2,250,453 cells, +727.4 ps, on an earlier RTL (syn/full-size) | `make synth`, `make synth-unit-top_minimal` |
+| Full-size synthesis at 360 MHz | no failing endpoint | met: 1,609,727 cells, +363.8 ps worst setup slack at WC | met: 2,245,562 cells, +670.4 ps | `make synth`, `make synth-unit-top_minimal` |
 | CI wall time on 8 cores | aimed at half an hour, at most an hour | within the hour, over the aim: make took 2,441 s (41 min) in the timed run on a clean clone (ci/time) | one run for both builds | `.ci/run` |
 
 The sample runs are sample_2000 (2,000 events at 48 hits per layer and 20
@@ -175,11 +175,9 @@ there still runs under `make test` but does not fail the target.
 - pnr/units, pnr/store, pnr/macro-corners: the layouts above that have not
   passed, and macro Liberty views with one typical corner.
 - pnr/period: the layouts of lst_expand_par, lst_store, lst_expand,
-  lst_project_way and lst_project, and every synthesis but `make synth`,
-  were run at 2.78 ns (359.7 MHz) and not yet at 2.7778 ns.
-- syn/full-size: the minimal build's full-size synthesis was made on an
-  earlier RTL, before the current lst_ingest and lst_evseq among other
-  changes.
+  lst_project_way and lst_project, and the unit syntheses
+  (`make synth-unit-<unit>`), were run at 2.78 ns (359.7 MHz) and not yet
+  at 2.7778 ns.
 - syn/netlist-default, syn/netlist-full-memory: both gate-level tops run at
   reduced sizes, and the steps of the default build's stages need about
   10 GB of free memory.
