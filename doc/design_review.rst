@@ -430,9 +430,10 @@ run and every proof task passed.
        cells at 8 readers on 2 copies, before the two-hit reads, and missed
        hold at BC by 5.8 ps. At the minimal build's 10 readers on 3
        copies it was stopped in detailed routing (pnr/store).
-       synth-unit-project_way gives 58,647 cells on the landed way (R28). The 10-reader store synthesizes to
-       38,396 cells. pnr-unit-project_search passes (7,674 cells, 0 DRC, no
-       negative slack). pnr-unit-project_way stopped twice in hold repair at
+       synth-unit-project_way gives 58,647 cells on the landed way (R28).
+       The 10-reader store synthesizes to 38,396 cells.
+       pnr-unit-project_search passes (7,674 cells, 0 DRC, no negative
+       slack). pnr-unit-project_way stopped twice in hold repair at
        clock tree synthesis (-140.4 ps, then -216.8 ps with the seed queue in
        its layout top), and pnr-unit-project stopped once there (-239.2 ps
        after repair, on inputs timed from the ideal edge against 279 to

@@ -286,8 +286,8 @@ projection way bench. Each is killed by the check below.
 
 Row p37 drops the layer term of the unconfirmed-owner rule in lst_evseq, so
 that a header from the owner's opening layer also takes the buffer at any
-distance. Of the 40 evseq runs, only evseq/opener_resync failed on a copy with this
-fault.
+distance. Of the 40 evseq runs, only evseq/opener_resync failed on a copy
+with this fault.
 Rows p01 to p37 were all killed in the timed CI run.
 
 .. list-table::
@@ -1220,7 +1220,8 @@ evseq bench builds in 28 CPU seconds, because its tests are static methods
 of one class and its per-cycle scoreboard is one process. Verilator copies a
 module-level task into every place that calls it, and the earlier bench,
 with the scoreboard in a task called from 241 places, took 551 and 602 CPU
-seconds in two builds of its own, once for make test and once for each of its mutant rows.
+seconds in two builds measured alone, and CI built it once for make test
+and once for each of its three mutant rows.
 
 make gets one job per core, and the compiles under each Verilator build
 take their slots from make's jobserver, so ``VJOBS`` does not bound them. Every

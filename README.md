@@ -162,10 +162,11 @@ is run again:
   +675.5 ps) but has not been routed.
 
 No unit layout has a clock uncertainty, so no hold slack above includes a
-margin for jitter. The lst_pse, lst_align, lst_coinc, lst_project_search and lst_project
-runs on their own clock tree refer the port delays to one of the unit's own
-flops, so their hold slacks include no margin for skew between units
-either. The other runs time the port delays from the ideal clock edge.
+margin for jitter. The lst_pse, lst_align, lst_coinc, lst_project_search
+and lst_project runs on their own clock tree refer the port delays to one
+of the unit's own flops, so their hold slacks include no margin for skew
+between units either. The other runs time the port delays from the ideal
+clock edge.
 
 ## Known issues
 
